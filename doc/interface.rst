@@ -119,15 +119,19 @@ lane 0 of W2. Octets run in lane order within a word and word by word.
      - the mPacket ends after lanes 0..k-1 with the error tag
 
 A word with a terminate in lane 0 ends the mPacket after the previous word, so
-the previous word is its last, with four octets. An mPacket ended by the error
+the previous word is its last, with four octets. Whatever follows the ending
+character in the same word is ignored, a start included, so ``I I S D`` ends an
+open mPacket at the idle and neither opens an mPacket nor counts an alignment
+error. An mPacket ended by the error
 tag is treated exactly like one ended by a terminate at the same place, and its
 frame gets PHY error status.
 
 Outside an mPacket, data words, idle, terminate and error characters are
 ignored. A start in lane 1, 2 or 3 outside an mPacket is an alignment error
 (``ALIGN_ERR`` counts each such word). The line is then ignored, start
-characters in lane 0 included, up to and including the next word that holds an
-idle or a terminate character in any lane.
+characters in lane 0 included, up to and including the next word after it that
+holds an idle or a terminate character in any lane. A start outside lane 0 in
+that word counts again and keeps the line ignored.
 
 Out of reset the line is outside any mPacket, so whatever the line carries
 (a PHY's random initial state included) is ignored until a start in lane 0.
@@ -140,14 +144,15 @@ data in lanes 1 to 3. Lanes 1 to 3 of 0x00, 0x00, 0x01 are local fault and
 0x00, 0x00, 0x02 remote fault. Local fault status is set when a local fault
 ordered set is accepted and cleared after 128 consecutive accepted words
 without one. Remote fault status behaves the same way. ``LINK_FAULT`` counts
-each change of "local or remote fault set" from 0 to 1. Inside an mPacket a
+each change of "local or remote fault set" from 0 to 1. Both follow the line
+within 16 cycles of the word that changes them. Inside an mPacket a
 sequence ordered set also ends the mPacket with the error tag.
 
 Receive enable
 --------------
 
-When ``CTRL.RX_EN`` is 0 a start character does not open an mPacket, and the
-line is ignored apart from fault status. An mPacket already open when the bit
+When ``CTRL.RX_EN`` is 0 a start character does not open an mPacket, no
+alignment error is counted, and the line is ignored apart from fault status. An mPacket already open when the bit
 is cleared runs to its end.
 
 Classification
@@ -419,7 +424,8 @@ their SMD-S mPackets. Preemptable frames have no fixed latency.
 Verify and respond
 ==================
 
-A verify (or respond) mPacket is *good* when ``CTRL.VR_EN`` was 1 at its start,
+A rejected mPacket is never a verify or respond mPacket, so a short one or one
+with a bad preamble counts only as a reject. A verify (or respond) mPacket is *good* when ``CTRL.VR_EN`` was 1 at its start,
 it did not end with the error tag, its data length is exactly 60 and its verdict
 is non-final (its trailer is the mCRC of its own 60 data octets). The data
 values are not checked. A good one pulses ``vr_verify_rcvd`` (or
