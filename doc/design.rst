@@ -30,9 +30,11 @@ The line word passes three register stages before it is released.
      - mms_obuf
      - the AXI4-Stream output register (express); mms_asm sits in front of it on the preemptable side
 
-s1, s2 and s3 shift together at the edge that takes a line word
-(``xgmii_rx_dv`` high). The release decision for the s3 word is made in the
-next cycle, flagged by ``rxin_step``, which is the strobe registered. At
+s1 and s2 shift at the edge that takes a line word (``xgmii_rx_dv`` high).
+The release decision for the s3 word is made in the next cycle, flagged by
+``rxin_step``, which is the strobe registered. s3 and mms_smd's class
+registers load at the edge that ends each decision cycle, which is the same
+edge at 10 Gb/s, so s3 always holds the word that s2 held before it. At
 10 Gb/s ``rxin_step`` is always high. In a decision cycle s1 holds the newest
 word, so its lane-0 flag, s2's tags and the s3 word together tell whether s3 is
 a data word, the last data word (and with how many octets), or part of the
@@ -41,8 +43,9 @@ the output register in the same cycle. That path sets the clock, so nothing on
 it may wait for a value that could have been computed a cycle earlier.
 
 A start word sampled at edge c sits in s1 from edge c. The first data word W2
-is sampled at edge c + 2P, shifts into s3 at edge c + 4P together with W4 into
-s1, is decided in the cycle ending at edge c + 4P + 1 and is in the output
+is sampled at edge c + 2P, moves into s3 at edge c + 3P + 1, stays there
+while W4 enters s1 at edge c + 4P, is decided in the cycle ending at edge
+c + 4P + 1 and is in the output
 register after that edge. It is therefore valid in cycle c + 4P + 2.
 
 Signals between units
@@ -139,6 +142,12 @@ combinational from s3, s2 and the s1 lane-0 flag in a decision cycle.
      - at the end, the error tag
    * - ``crc_len_s3[15:0]``
      - at the end, the data length in octets, saturating
+
+The end event of an mPacket that ends in W0 or W1 comes in the decision in
+which s3 holds that word, and every other end event in the decision in which
+s2 holds the last word. Shortness is therefore always known by the W1
+decision, so a short mPacket's ``CLASS_REJECT`` end falls in the same cycle as
+its ``smd_hdr_s3``, and mms_asm must let that reject override the header class.
 
 A decision cycle can hold the end event of one mPacket and no word of another,
 because the next mPacket's W0 can only reach s3 after the previous mPacket's

@@ -2,6 +2,10 @@
 #include <zlib.h>
 #include "svdpi.h"
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 /* crc is the running value as zlib returns it (0 to start); data[0..len-1] is appended */
 unsigned int mms_crc32(unsigned int crc, const svOpenArrayHandle data, int len)
 {
@@ -10,3 +14,7 @@ unsigned int mms_crc32(unsigned int crc, const svOpenArrayHandle data, int len)
         return crc;
     return (unsigned int)crc32((uLong)crc, bytes, (uInt)len);
 }
+
+#ifdef __cplusplus
+}
+#endif
