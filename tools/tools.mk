@@ -15,3 +15,8 @@ sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 SYN := gatesyn
 EQ := eqcheck
 PNR := laypnr
+
+SYN_LINT_RULES := --rules chip --no-latches
+
+# $(call syn_lint,FILELIST,TOP): read the design as synthesis does and refuse latches, loops, undriven and multiply driven nets
+syn_lint = $(SYN) lint --top $(2) $(SYN_LINT_RULES) -f $(1)
