@@ -299,6 +299,9 @@ class acts when it ends.
    * - idle
      - SMD-C
      - SMD error (``SMD_ERR``); the mPacket is dropped
+   * - idle
+     - reject, express, verify, respond, line error
+     - no change
    * - open
      - SMD-C with frame number x and frag count f
      - accepted: f advances modulo 4 and the data is appended
@@ -316,9 +319,9 @@ class acts when it ends.
      - pending
    * - open
      - verdict bad, or the error tag
-     - the frame closes with FCS error (bad verdict) and PHY error (error tag); idle
+     - the frame closes with FCS error (bad verdict) and PHY error (error tag); idle. The error tag wins over a final or non-final verdict
    * - open
-     - reject, express, verify, respond
+     - reject, express, verify, respond, line error
      - no change
    * - pending
      - SMD-S
@@ -326,6 +329,9 @@ class acts when it ends.
    * - pending
      - SMD-C, or a rejected mPacket
      - the frame closes with assembly error; an SMD-C is dropped; idle
+   * - pending
+     - line error
+     - the frame closes with assembly error; idle
    * - pending
      - express, verify, respond
      - no change
@@ -339,14 +345,31 @@ class acts when it ends.
      - SMD-S
      - a new frame opens as from idle
    * - discarding
-     - reject, express, verify, respond
+     - reject, express, verify, respond, line error
      - no change
+
+The verdict of an SMD-C mPacket that was dropped is ignored. In discarding,
+the end of the fragment that was cut (which may be the SMD-S mPacket itself)
+also follows the discarding rows.
+
+A *line error* is an accepted word outside any mPacket that holds anything but
+idle characters and a start in lane 0: a data octet, an error, terminate or
+sequence character, a start in lane 1, 2 or 3, or any word ignored after an
+alignment error. It is what a continuation leaves on the line when its start
+character is damaged, so a pending frame must not be released after one. While
+``CTRL.RX_EN`` is 0 there are no line errors.
 
 *Released* means the frame closes with good status, or with runt if its length
 (all data octets + 4) is below 64. A frame reaches pending only through a final
 verdict. A final verdict can also come from a 16-bit error on the last two
 trailer octets of a non-final fragment, so pending holds the frame's last beat
 until the next SMD-S shows that the frame really ended.
+
+One case is beyond any receiver. If a non-final fragment's trailer is turned
+into the FCS and the continuation that follows vanishes from the line without
+a trace, the frame is released good with the fragments received. A lost
+mPacket on XGMII leaves data, error or terminate characters, which are line
+errors, so this needs a second fault of a kind the link does not produce.
 
 Waits
 -----

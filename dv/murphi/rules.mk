@@ -1,0 +1,67 @@
+# Fragment protocol model, run outside CI
+
+RUMUR ?= rumur
+MODEL_CC ?= gcc
+MODEL_CFLAGS ?= -O2 -mcx16
+MODEL_SRC := dv/murphi/mms_frag_protocol.m
+MODEL_BUILD := build/model
+
+# Each run is NAME:CONSTANT=VALUE,... applied to a copy of the model
+MODEL_RUNS := \
+  spec:FRAMES=2 \
+  spec_frames5:FRAMES=5 \
+  trace_faults4:FRAMES=3,MAX_FAULTS=4,TRACE_CLOSES_PENDING=true \
+  trace_frames5:FRAMES=5,MAX_FAULTS=2,TRACE_CLOSES_PENDING=true
+
+# Runs that must end on a good status for a damaged frame. One thread keeps
+# the search breadth-first, so the trace is a shortest one.
+MODEL_CEX := \
+  two_faults:MAX_FAULTS=2 \
+  silent_loss:MAX_FAULTS=2,TRACE_CLOSES_PENDING=true,SILENT_LOSS=true
+
+# $(call model_build,NAME,OVERRIDES,RUMUR_FLAGS): copy with constants replaced, generate, compile
+define model_build
+	@mkdir -p $(MODEL_BUILD)
+	@cp $(MODEL_SRC) $(MODEL_BUILD)/$(1).m; \
+	  for setting in $(subst $(MODEL_COMMA), ,$(2)); do \
+	    name=$${setting%%=*}; value=$${setting#*=}; \
+	    sed -i "s/^  $$name : [^;]*;/  $$name : $$value;/" $(MODEL_BUILD)/$(1).m; \
+	    grep -q "^  $$name : $$value;" $(MODEL_BUILD)/$(1).m || { echo "model $(1): no constant $$name"; exit 1; }; \
+	  done
+	$(RUMUR) --quiet --deadlock-detection stuck $(3) --output $(MODEL_BUILD)/$(1).c $(MODEL_BUILD)/$(1).m
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_BUILD)/$(1) $(MODEL_BUILD)/$(1).c -lpthread
+endef
+
+MODEL_COMMA := ,
+
+.PHONY: model model-cex
+
+model:
+	$(foreach run,$(MODEL_RUNS),$(call model_run,$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run)))))
+	@echo "model: $(words $(MODEL_RUNS)) runs passed"
+
+define model_run
+	$(call model_build,$(1),$(2))
+	@start=$$(date +%s); $(MODEL_BUILD)/$(1) > $(MODEL_BUILD)/$(1).log 2>&1; status=$$?; \
+	  end=$$(date +%s); \
+	  states=$$(grep -Eo '[0-9]+ states, [0-9]+ rules fired' $(MODEL_BUILD)/$(1).log); \
+	  echo "model $(1) ($(2)): $$states, $$((end - start)) s"; \
+	  if [ $$status -ne 0 ] || ! grep -q 'No error found' $(MODEL_BUILD)/$(1).log; then \
+	    sed -n '/error trace/,/End of the error trace/p' $(MODEL_BUILD)/$(1).log | grep -E 'failed|Rule|Startstate|violated|deadlock'; \
+	    echo "model $(1): FAILED, see $(MODEL_BUILD)/$(1).log"; exit 1; fi
+
+endef
+
+model-cex:
+	$(foreach run,$(MODEL_CEX),$(call model_cex_run,$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run)))))
+	@echo "model-cex: $(words $(MODEL_CEX)) counterexamples reproduced"
+
+define model_cex_run
+	$(call model_build,$(1),$(2),--threads 1)
+	@$(MODEL_BUILD)/$(1) > $(MODEL_BUILD)/$(1).log 2>&1; \
+	  echo "model $(1) ($(2)):"; \
+	  sed -n '/error trace/,/End of the error trace/p' $(MODEL_BUILD)/$(1).log | grep -E 'failed|Rule|Startstate'; \
+	  if ! grep -q 'Assertion failed: .*good status' $(MODEL_BUILD)/$(1).log; then \
+	    echo "model $(1): expected counterexample not found"; exit 1; fi
+
+endef
