@@ -79,6 +79,8 @@ mms_rxin to mms_smd, mms_crc and mms_exp
      - octets of the mPacket in the s2 word, 1 to 4; below 4 only on the last word
    * - ``rxin_err_s2``
      - with ``rxin_last_s2``: the mPacket ended with the error tag
+   * - ``rxin_line_err_s2``
+     - the s2 word is a line error in the sense of the specification: outside any mPacket, not all idle, or ignored after an alignment error (to mms_asm)
    * - ``rxin_sof_time[63:0]``
      - ``ptp_time`` sampled at the edge that took the most recent start word; it holds until the next one
    * - ``rxin_local_fault``, ``rxin_remote_fault``

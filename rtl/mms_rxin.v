@@ -18,6 +18,7 @@ module mms_rxin (
     output wire        rxin_last_s2,
     output wire [ 2:0] rxin_bytes_s2,
     output wire        rxin_err_s2,
+    output wire        rxin_line_err_s2,
     output reg  [63:0] rxin_sof_time,
     output reg         rxin_local_fault,
     output reg         rxin_remote_fault,
@@ -87,6 +88,7 @@ module mms_rxin (
   reg                s1_start0;
   reg                s1_misaligned_start;
   reg                s1_idle_or_term;
+  reg                s1_all_idle;
   reg  [BYTES_W-1:0] s1_tail_bytes;
   reg                s1_tail_term;
   reg                s1_local_fault;
@@ -103,6 +105,7 @@ module mms_rxin (
   reg                s2_last;
   reg  [BYTES_W-1:0] s2_bytes;
   reg                s2_err;
+  reg                s2_line_err;
 
   // Framing state after the s2 word
   reg                frame_open;
@@ -136,11 +139,17 @@ module mms_rxin (
   assign frame_align_err = !frame_open && !frame_starts && regs_rx_en && s1_misaligned_start;
   assign frame_skip_next = frame_align_err || (frame_skip && !s1_idle_or_term);
 
+  // Anything but idle between mPackets is a line error. A continuation whose
+  // start character was damaged leaves exactly this, and mms_asm must not
+  // release a pending frame after it. The word that ends an mPacket through
+  // lane 0 is part of that ending, not a line error.
+  wire frame_line_err = regs_rx_en && !frame_open && !frame_starts && (frame_skip || !s1_all_idle);
+
   // Fault status
-  reg  [FAULT_COUNT_W-1:0] local_fault_count;
-  reg  [FAULT_COUNT_W-1:0] remote_fault_count;
-  wire                     local_fault_next;
-  wire                     remote_fault_next;
+  reg [FAULT_COUNT_W-1:0] local_fault_count;
+  reg [FAULT_COUNT_W-1:0] remote_fault_count;
+  wire local_fault_next;
+  wire remote_fault_next;
 
   assign local_fault_next = s1_local_fault ||
       (rxin_local_fault && (local_fault_count != FAULT_COUNT_LAST));
@@ -156,6 +165,7 @@ module mms_rxin (
       s1_start0           <= 1'b0;
       s1_misaligned_start <= 1'b0;
       s1_idle_or_term     <= 1'b0;
+      s1_all_idle         <= 1'b0;
       s1_tail_bytes       <= BYTES_FULL;
       s1_tail_term        <= 1'b0;
       s1_local_fault      <= 1'b0;
@@ -170,6 +180,7 @@ module mms_rxin (
         s1_start0           <= pin_start[0];
         s1_misaligned_start <= |pin_start[XGMII_LANES-1:1];
         s1_idle_or_term     <= |(pin_idle | pin_term);
+        s1_all_idle         <= &pin_idle;
         s1_tail_bytes       <= pin_tail_bytes;
         s1_tail_term        <= pin_tail_term;
         s1_local_fault      <= pin_local_fault;
@@ -183,23 +194,25 @@ module mms_rxin (
   // s2 tags and framing state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_data    <= {DATA_W{1'b0}};
-      s2_in      <= 1'b0;
-      s2_first   <= 1'b0;
-      s2_last    <= 1'b0;
-      s2_bytes   <= BYTES_NONE;
-      s2_err     <= 1'b0;
-      frame_open <= 1'b0;
-      frame_skip <= 1'b0;
+      s2_data     <= {DATA_W{1'b0}};
+      s2_in       <= 1'b0;
+      s2_first    <= 1'b0;
+      s2_last     <= 1'b0;
+      s2_bytes    <= BYTES_NONE;
+      s2_err      <= 1'b0;
+      s2_line_err <= 1'b0;
+      frame_open  <= 1'b0;
+      frame_skip  <= 1'b0;
     end else if (xgmii_rx_dv) begin
-      s2_data    <= s1_data;
-      s2_in      <= frame_in;
-      s2_first   <= frame_starts;
-      s2_last    <= frame_last;
-      s2_bytes   <= frame_in ? s1_tail_bytes : BYTES_NONE;
-      s2_err     <= frame_err;
-      frame_open <= frame_open_next;
-      frame_skip <= frame_skip_next;
+      s2_data     <= s1_data;
+      s2_in       <= frame_in;
+      s2_first    <= frame_starts;
+      s2_last     <= frame_last;
+      s2_bytes    <= frame_in ? s1_tail_bytes : BYTES_NONE;
+      s2_err      <= frame_err;
+      s2_line_err <= frame_line_err;
+      frame_open  <= frame_open_next;
+      frame_skip  <= frame_skip_next;
     end
   end
 
@@ -209,6 +222,7 @@ module mms_rxin (
   assign rxin_last_s2  = s2_last || s1_ends_s2;
   assign rxin_bytes_s2 = s2_bytes;
   assign rxin_err_s2   = s2_err || s1_ends_s2_err;
+  assign rxin_line_err_s2 = s2_line_err;
 
   // Start-of-frame time
   always @(posedge clk or negedge rst_n) begin
