@@ -355,7 +355,8 @@ also follows the discarding rows.
 A *line error* is an accepted word outside any mPacket that holds anything but
 idle characters and a start in lane 0: a data octet, an error, terminate or
 sequence character, a start in lane 1, 2 or 3, or any word ignored after an
-alignment error. It is what a continuation leaves on the line when its start
+alignment error. The word whose lane-0 character ends an mPacket belongs to
+that ending and is not a line error. A line error is what a continuation leaves on the line when its start
 character is damaged, so a pending frame must not be released after one. While
 ``CTRL.RX_EN`` is 0 there are no line errors.
 

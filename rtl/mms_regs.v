@@ -186,7 +186,22 @@ module mms_regs (
   end
 
   // Counters
-  assign cnt_clear = apb_write & hit_cmd & pwdata[CMD_CNT_CLEAR];
+  //
+  // The clear is decoded in the setup phase and registered, because decoding
+  // paddr in the access phase put the address pins in front of every counter's
+  // carry chain. APB3 always follows a setup with its access, and pready has no
+  // wait state, so the registered flag falls on the edge that completes the write.
+  reg cnt_clear_setup_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_clear_setup_q <= 1'b0;
+    end else begin
+      cnt_clear_setup_q <= psel & ~penable & pwrite & hit_cmd & pwdata[CMD_CNT_CLEAR];
+    end
+  end
+
+  assign cnt_clear = cnt_clear_setup_q & penable;
 
   genvar gi;
   generate
