@@ -39,7 +39,7 @@ up to ``MAX_FAULTS`` faults in one run.
    * - fault
      - effect at the receiver
    * - lost
-     - the mPacket is not seen, but its words leave a trace outside any mPacket (a damaged start leaves data, error or terminate characters on the line)
+     - the mPacket is not seen, but its words leave a line error (a damaged start leaves data, error or terminate characters outside any mPacket)
    * - silent
      - the mPacket is not seen and leaves no trace (only in the ``silent_loss`` run)
    * - reject
@@ -70,13 +70,12 @@ Assembly state
 --------------
 
 The receiver follows the assembly rules table of the interface specification
-row by row: idle, open, pending and discarding, with the frame number x, the
-frag count f, the appended length and the latched maximum. A fragment end that
-no state expects is an error in the model, and the few events the table does
-not list are handled as described under "Decisions the specification left
-open". An SMD-S or SMD-C mPacket is handled in one step
-(header, then data, then verdict), because the wait counter does not advance
-inside a non-express mPacket and ``PRE_EN`` is left out.
+row by row, line errors included: idle, open, pending and discarding, with the
+frame number x, the frag count f, the appended length and the latched maximum.
+A fragment end that no state expects is an error in the model. An SMD-S or
+SMD-C mPacket is handled in one step (header, then data, then verdict),
+because the wait counter does not advance inside a non-express mPacket and
+``PRE_EN`` is left out.
 
 The maximum length is counted in fragments. At each SMD-S the model chooses
 either no cut or a maximum of 2 fragments, so the third fragment of that frame
@@ -130,62 +129,63 @@ What it checks
 Runs
 ====
 
-The constants in the model file give the specification as written, at the
-smallest size where two frames meet. The make fragment runs copies with other
-constants. Figures are from ``make model`` and ``make model-cex`` on an 8-thread
-machine, where ``make model`` takes about 95 s in all. Each counterexample run
-stops within a second at its first violation.
+The constants in the model file give the specification as it stands, at the
+smallest size where two frames meet, with up to two faults. The make fragment
+runs copies with other constants, and each counterexample run changes one
+rule or adds one kind of fault. Figures are from ``make model`` and ``make
+model-cex`` on an 8-thread machine, where ``make model`` takes about 75 s in
+all.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 14 10 14 14 30
+   :widths: 20 10 10 30 14 16
 
    * - run
      - frames
      - faults
-     - trace rule
+     - change
      - states
      - result
    * - ``spec``
      - 2
-     - 1
-     - no
-     - 3,584
+     - 2
+     - none
+     - 7,694
      - holds, under 1 s
-   * - ``spec_frames5``
-     - 5
-     - 1
-     - no
-     - 1,752,176
-     - holds, 18 s
-   * - ``trace_faults4``
+   * - ``spec_faults4``
      - 3
      - 4
-     - yes
+     - none
      - 174,608
-     - holds, 2 s
-   * - ``trace_frames5``
+     - holds, 3 s
+   * - ``spec_frames5``
      - 5
      - 2
-     - yes
+     - none
      - 4,005,194
-     - holds, 57 s
-   * - ``two_faults``
+     - holds, 58 to 66 s
+   * - ``no_line_error``
      - 2
      - 2
-     - no
-     - 391 at the stop
+     - no line-error row
+     - stops early
      - counterexample 1
    * - ``silent_loss``
      - 2
      - 2
-     - yes, with silent loss
-     - 391 at the stop
+     - losses without a trace
+     - stops early
      - counterexample 2
+   * - ``lane0_end``
+     - 2
+     - 2
+     - terminate word read as a line error
+     - stops early
+     - counterexample 3
 
-Five frames with three faults and the trace rule also holds (6,978,566 states,
-94 s), but it was left out of ``make model`` to keep each run under five
-minutes on a two-core machine.
+Five frames with three faults also held (6,978,566 states, 94 s), but that run
+is not in ``make model``, to keep each run under five minutes on a two-core
+machine.
 
 Counterexamples
 ===============
@@ -193,87 +193,94 @@ Counterexamples
 1. False close, then a lost continuation
 ----------------------------------------
 
-With two faults the specification as written delivers a truncated frame good.
+Without the line-error rows of the assembly rules, two faults deliver a
+truncated frame good.
 
 1. SMD-S0 carries fragment 0 of frame 0, a non-final fragment. The 16-bit burst
    turns its mCRC into the FCS, so the frame goes to pending.
 2. The link partner sends SMD-C0 with frag count 0, and the channel loses it
    (its start character is damaged, so its words arrive outside any mPacket).
 3. Either the next SMD-S arrives, or (with ``CONFIRM_WAIT`` not below
-   ``RESUME_TIMEOUT``, as at reset) the resume timeout expires. The
-   specification releases the frame good, with fragment 0 alone.
+   ``RESUME_TIMEOUT``, as at reset) the resume timeout expires, and the frame
+   is released good with fragment 0 alone.
 
 No receiver can tell this frame from a real one-fragment frame by the mPackets
-it sees. The lost continuation does leave a trace on the line, though, which
-the specification discards ("Outside an mPacket, data words, idle, terminate
-and error characters are ignored").
-
-Fix proposed for the interface specification, under "Preemptable frames",
-as a new row of the assembly rules and a sentence under "Line input":
-
-* pending, *line error*: the frame closes with assembly error; idle.
-* A *line error* is an accepted word outside an mPacket that holds anything
-  other than idle characters and a start in lane 0 (a data octet, an error,
-  terminate or sequence character, or a start in lane 1, 2 or 3), and every
-  word ignored after an alignment error. In open, discarding and idle a line
-  error changes nothing.
-
-With this rule the model holds for up to four faults (``trace_faults4``) and
-for five frames with two faults (``trace_frames5``). The rule costs a good
-frame only when the line itself was damaged while that frame was pending.
+it sees, but the lost continuation leaves a line error. The specification
+therefore closes a pending frame with assembly error on a line error
+("Preemptable frames", "Events"). With that rule the model holds for up to four
+faults (``spec_faults4``) and for five frames with two faults
+(``spec_frames5``). The rule costs a good frame only when the line itself was
+damaged while that frame was pending.
 
 2. False close, then a silent loss
 ----------------------------------
 
-If an mPacket can vanish without any trace, the same sequence as above delivers
-the truncated frame good even with the trace rule. This is a limit of the
-protocol, because no mPacket the receiver sees differs from a real short frame.
-On XGMII a lost mPacket normally leaves error or data characters, so we treat a
-silent loss as outside the link's fault model. The specification should state
-this limit in its known issues.
+If an mPacket can vanish without any trace, the same sequence delivers the
+truncated frame good even with the line-error rule. This is a limit of the
+protocol, because nothing the receiver sees differs from a real short frame.
+On XGMII a lost mPacket leaves data, error or terminate characters, so a silent
+loss is outside the link's fault model. The specification states this limit
+under "Preemptable frames".
 
-Rules that only two faults need
--------------------------------
+3. The terminate word after a lane-0 end
+----------------------------------------
 
-Two rules of the specification matter only when a second fault follows the
-burst. We checked this by editing a copy of the model, which ``make model``
-does not repeat.
+A fragment whose last trailer octet falls in lane 3 ends with a terminate in
+lane 0 of the next word, and that word is outside the mPacket (the mPacket
+ended after the previous word). Read literally, the definition of a line error
+("an accepted word outside any mPacket that holds anything but idle characters
+and a start in lane 0") includes this word. Then a fault-free one-fragment
+frame goes to pending on its final verdict and is closed with assembly error by
+its own terminate word.
+
+Fix needed in the interface specification, under "Preemptable frames", after
+the definition of a line error: "The word whose lane-0 terminate, error or other
+control character ends an mPacket belongs to that mPacket's end and is not a
+line error." The line decode already treats it so.
+
+Rules the model shows to be needed
+----------------------------------
+
+Each of these rules was changed in a copy of the model, and each change gave a
+counterexample. ``make model`` does not repeat these runs.
 
 * If a rejected mPacket left a pending frame unchanged, a burst on a non-final
   trailer followed by a continuation with a damaged frag count delivers the
-  truncated frame good at the next SMD-S.
+  truncated frame good at the next SMD-S (two faults).
 * If the confirm wait released a pending frame good instead of unconfirmed, a
   burst on a non-final trailer followed by a hold longer than the confirm wait
-  delivers it good with one fault.
-* If f started at 1 at SMD-S, the first continuation of every fault-free frame
-  aborts it.
+  delivers it good (one fault).
+* If f started at 1 at SMD-S, the first continuation of every frame aborts it
+  (no fault).
+* If an SMD-S in open opened the new frame without closing the old one, the
+  new frame starts on the stream while the old one is still open (one fault).
 
-Decisions the specification left open
-=====================================
+Decisions the model forced
+==========================
 
-Writing every (state, event) pair forced these choices. Each one follows the
-plain reading of the specification, and each should be added to the assembly
-rules table.
+Writing every (state, event) pair forced these choices, and the interface
+specification now states each of them:
 
-* In idle, an express, verify, respond or rejected mPacket changes nothing.
-* The verdict of an SMD-C mPacket that was dropped (in idle, on a mismatch in
-  open or discarding, or in pending) is ignored.
-* In discarding, the rule "a final, bad or error-tagged end goes to idle"
-  also covers the end of the fragment that was cut, which may be the SMD-S
-  mPacket itself.
-* An mPacket with the error tag and a final verdict closes the frame. The error
-  tag wins over the verdict. (The model treats the error tag as a bad verdict.)
-* The resume timeout can release a pending frame good only because the
-  specification sets ``RESUME_TIMEOUT`` longer than the link partner's longest
-  hold. At the reset values (``CONFIRM_WAIT`` 0xFFFFFF, ``RESUME_TIMEOUT``
-  0x00FFFF) this is the path every pending frame without a following SMD-S
-  takes.
-* A pending frame followed by an SMD-C of another frame number is closed with
-  assembly error, as the table says, even though the SMD-C shows that the
-  pending frame was complete. Releasing it good would also be safe against one
-  fault, and with the trace rule against two, but the stricter rule still
-  covers a burst followed by a silently lost continuation and then the
-  continuation after it.
+* In idle, an express, verify, respond or rejected mPacket and a line error
+  change nothing.
+* The verdict of an SMD-C mPacket that was dropped is ignored.
+* In discarding, the end of the fragment that was cut, which may be the SMD-S
+  mPacket itself, follows the discarding rows.
+* The error tag wins over a final or non-final verdict. (The model treats the
+  error tag as a bad verdict.)
+
+Two more follow from the specification as it stands, and the tests should know
+them:
+
+* The resume timeout can release a pending frame good only because
+  ``RESUME_TIMEOUT`` is set longer than the link partner's longest hold. At the
+  reset values (``CONFIRM_WAIT`` 0xFFFFFF, ``RESUME_TIMEOUT`` 0x00FFFF) this is
+  how every pending frame ends when no SMD-S follows.
+* A pending frame followed by an SMD-C of another frame number closes with
+  assembly error, although that SMD-C shows that the pending frame was
+  complete. Releasing it good would also hold against two faults with the
+  line-error rule, but the stricter rule still covers a burst followed by a
+  silently lost continuation and then the continuation after it.
 
 What the model leaves out
 =========================
@@ -281,11 +288,13 @@ What the model leaves out
 * Octets, beats, the realigner and the two held beats. A fragment is one unit
   of data, and every fragment carries data, so frames without data and runts
   are not modelled.
+* Line errors at word level. A lost mPacket gives one line-error event, and
+  line errors without a lost mPacket are not modelled.
 * Header damage that turns one valid SMD or frag-count code into another. The
   codes are 4 bits apart, and the mCRC does not cover the header, so such a
   fault (for example SMD-E turned into SMD-S) is outside the model.
 * CRC collisions. The run is either exactly right or broken, so patterns beyond
-  CRC-32's guarantee belong to the error campaign, not to this model.
+  CRC-32's guarantee belong to the error campaign.
 * ``PRE_EN``, ``RX_EN``, the counters, status bits other than good, and the
   exact wait counter values.
 * Reset. The model starts once from idle.
@@ -296,8 +305,7 @@ Directed tests from the model
 =============================
 
 Each counterexample and each rule above becomes a directed test of the
-preemptable path. The first two expect the trace rule and fail until the
-specification and mms_asm take it.
+preemptable path.
 
 .. list-table::
    :header-rows: 1
@@ -310,11 +318,11 @@ specification and mms_asm take it.
      - SMD-S0 non-final fragment with the 16-bit burst on its mCRC, then SMD-C0 count 0 with its start character replaced by an error character, then SMD-S1 with a one-fragment frame
      - frame 0 closes with assembly error at the damaged words; frame 1 good
    * - M2
-     - as M1 with reset values of the waits and no SMD-S afterwards, idles until past ``RESUME_TIMEOUT``
+     - as M1 with the reset values of the waits and no SMD-S afterwards, idles until past ``RESUME_TIMEOUT``
      - frame 0 closes with assembly error, never good
    * - M3
      - SMD-S0 with the burst, the continuation omitted entirely (idles only), then SMD-S1
-     - released good, as the specification states for this limit (known issue)
+     - frame 0 released good, the limit the specification states; frame 1 good
    * - M4
      - SMD-S0 with the burst, then SMD-C0 with a damaged frag-count octet, then SMD-S1
      - frame 0 assembly error, frame 1 good
@@ -323,10 +331,13 @@ specification and mms_asm take it.
      - frame 0 unconfirmed, SMD-C0 counted in ``SMD_ERR``
    * - M6
      - a six-fragment frame with frag counts 0, 1, 2, 3, 0 and no fault
-     - good, ``ASM_OK`` and ``FRAG_RX`` of 5
+     - good, ``ASM_OK`` 1 and ``FRAG_RX`` 5
    * - M7
      - the final fragment with the burst on its FCS (it reads as non-final), then SMD-S1
      - frame 0 assembly error before any beat of frame 1; frame 1 good
    * - M8
      - a six-fragment frame whose four middle continuations (counts 0 to 3) are rejected, so the last one's count 0 matches again
      - FCS error, because the CRC run misses four fragments
+   * - M9
+     - a one-fragment frame whose terminate falls in lane 0 of the word after its trailer, then idles past ``RESUME_TIMEOUT``, then SMD-S1
+     - frame 0 good, not assembly error

@@ -3,12 +3,15 @@
 const
   FRAMES : 2;
   MAX_FRAGS : 6;
-  MAX_FAULTS : 1;
+  MAX_FAULTS : 2;
   CUT_FRAGS : 2;
-  -- A lost mPacket leaves non-idle words outside any mPacket. When this is
-  -- true such a word closes a pending frame, which the specification lacks.
-  TRACE_CLOSES_PENDING : false;
+  -- A lost mPacket leaves a line error, which closes a pending frame. False
+  -- takes that row out of the assembly rules.
+  TRACE_CLOSES_PENDING : true;
   SILENT_LOSS : false;
+  -- True reads the terminate word after an mPacket that ends in lane 0 as a
+  -- line error, as a literal reading of its definition would.
+  LANE0_END_IS_LINE_ERROR : false;
 
 type
   frame_t : 0..FRAMES - 1;
@@ -264,11 +267,12 @@ end;
 
 -- Link partner sends one fragment
 
-ruleset fault : fault_t; final : boolean; cut : boolean do
+ruleset fault : fault_t; final : boolean; cut : boolean; lane0 : boolean do
   rule "fragment"
     tx_frame < FRAMES & fault_allowed(fault)
     & (final | tx_frag < MAX_FRAGS - 1)
     & (tx_frag = 0 | !cut)
+    & (!lane0 | LANE0_END_IS_LINE_ERROR)
   ==>
   var
     k : frame_t;
@@ -335,6 +339,9 @@ ruleset fault : fault_t; final : boolean; cut : boolean do
         append(k, j, fault = DAMAGE);
       end;
       fragment_end(verdict, taken);
+      if lane0 then
+        line_trace();
+      end;
     end;
   end;
 end;

@@ -9,15 +9,18 @@ MODEL_BUILD := build/model
 # Each run is NAME:CONSTANT=VALUE,... applied to a copy of the model
 MODEL_RUNS := \
   spec:FRAMES=2 \
-  spec_frames5:FRAMES=5 \
-  trace_faults4:FRAMES=3,MAX_FAULTS=4,TRACE_CLOSES_PENDING=true \
-  trace_frames5:FRAMES=5,MAX_FAULTS=2,TRACE_CLOSES_PENDING=true
+  spec_faults4:FRAMES=3,MAX_FAULTS=4 \
+  spec_frames5:FRAMES=5,MAX_FAULTS=2
 
-# Runs that must end on a good status for a damaged frame. One thread keeps
-# the search breadth-first, so the trace is a shortest one.
+# Runs that must end on the named assertion. One thread keeps the search
+# breadth-first, so the trace is a shortest one.
 MODEL_CEX := \
-  two_faults:MAX_FAULTS=2 \
-  silent_loss:MAX_FAULTS=2,TRACE_CLOSES_PENDING=true,SILENT_LOSS=true
+  no_line_error:TRACE_CLOSES_PENDING=false:good \
+  silent_loss:SILENT_LOSS=true:good \
+  lane0_end:LANE0_END_IS_LINE_ERROR=true:clean
+
+MODEL_CEX_good := good status
+MODEL_CEX_clean := a frame without any fault closed in error
 
 # $(call model_build,NAME,OVERRIDES,RUMUR_FLAGS): copy with constants replaced, generate, compile
 define model_build
@@ -53,7 +56,7 @@ define model_run
 endef
 
 model-cex:
-	$(foreach run,$(MODEL_CEX),$(call model_cex_run,$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run)))))
+	$(foreach run,$(MODEL_CEX),$(call model_cex_run,$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run))),$(MODEL_CEX_$(word 3,$(subst :, ,$(run))))))
 	@echo "model-cex: $(words $(MODEL_CEX)) counterexamples reproduced"
 
 define model_cex_run
@@ -61,7 +64,7 @@ define model_cex_run
 	@$(MODEL_BUILD)/$(1) > $(MODEL_BUILD)/$(1).log 2>&1; \
 	  echo "model $(1) ($(2)):"; \
 	  sed -n '/error trace/,/End of the error trace/p' $(MODEL_BUILD)/$(1).log | grep -E 'failed|Rule|Startstate'; \
-	  if ! grep -q 'Assertion failed: .*good status' $(MODEL_BUILD)/$(1).log; then \
+	  if ! grep -q 'Assertion failed: .*$(3)' $(MODEL_BUILD)/$(1).log; then \
 	    echo "model $(1): expected counterexample not found"; exit 1; fi
 
 endef
