@@ -609,9 +609,11 @@ fault, while the fault is present), so a clear while the fault is still present
 has no lasting effect. A set and a write-1 clear in the same cycle leave the bit
 set.
 
-Configuration changes take effect at the next mPacket start. A write applies to
-every mPacket whose start word is sampled 4 or more cycles after the write
-completes, and an mPacket that starts earlier may see the old or the new value.
+Configuration changes take effect at the next mPacket start. A write that
+completes at edge w applies to every mPacket whose start word is sampled at
+edge w + 4 or later, and never to one whose start word was sampled before edge
+w - 4P - 2. An mPacket that starts between the two may see the old or the new
+value.
 A preemptable frame keeps the ``MAX_LEN`` latched by its SMD-S for all its
 fragments, and ``PRE_EN`` has the additional effect described under Preemptable
 frames.
