@@ -93,11 +93,13 @@ module mms_crc (
     input [CRC_MATRIX_W-1:0] matrix;
     input [CRC_W-1:0] state;
     input [DATA_W-1:0] data;
+    reg [CRC_W-1:0] next_state;
     integer row;
     begin
       for (row = 0; row < CRC_W; row = row + 1) begin
-        crc_apply[row] = ^(matrix[row*CRC_IN_W+:CRC_IN_W] &{data, state});
+        next_state[row] = ^(matrix[row*CRC_IN_W+:CRC_IN_W] &{data, state});
       end
+      crc_apply = next_state;
     end
   endfunction
 
