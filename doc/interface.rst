@@ -375,7 +375,9 @@ errors, so this needs a second fault of a kind the link does not produce.
 Waits
 -----
 
-Two registers bound how long the assembly state waits for the line. Both are
+Two registers bound how long the assembly state waits for the line. Their
+values are latched at every mPacket start, so a change made on a quiet line
+applies from the next mPacket on. Both are
 counted by one *wait counter* in accepted words. The counter restarts at 0 when
 a non-express mPacket (any class but express) ends, and it does not advance
 from the word after such an mPacket's W1 until that mPacket ends. Express
@@ -437,10 +439,15 @@ Status of a closed frame
      - unconfirmed, plus runt when short
    * - bad verdict or error tag on a fragment
      - FCS error if the verdict was bad, PHY error if the error tag was set
-   * - assembly error, resume timeout, preemptable enable cleared
+   * - assembly error, resume timeout, an open frame when the preemptable enable is cleared
      - assembly error
    * - cut at the maximum length
      - oversize
+
+A frame that closes early carries every data octet appended to it, the octets of
+a fragment that ended bad included, so an aborted frame ends with whatever the
+realigner held. The length check applies to that last beat too, and when it
+fires the status is oversize in place of the close status.
 
 A frame's timestamp is that of its SMD-S mPacket. Frames leave in the order of
 their SMD-S mPackets. Preemptable frames have no fixed latency.
@@ -794,5 +801,9 @@ Where requests meet
      - the write sees the occupancy before the transfer
    * - frames on the express and preemptable streams
      - their relative order is free
+   * - ``PRE_EN`` cleared in the cycle in which the resume timeout expires
+     - the enable wins: the frame closes with assembly error and ``PRE_TIMEOUT`` does not count
+   * - two closes of one kind (two runts, say) in one cycle
+     - both count, the second up to one cycle later
    * - a frame's release and the next SMD-S
      - the released frame's last beat leaves before any beat of the new frame
