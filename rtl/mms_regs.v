@@ -187,10 +187,10 @@ module mms_regs (
 
   // Counters
   //
-  // The clear is decoded in the setup phase and registered, because decoding
-  // paddr in the access phase put the address pins in front of every counter's
-  // carry chain. APB3 always follows a setup with its access, and pready has no
-  // wait state, so the registered flag falls on the edge that completes the write.
+  // The clear is decoded in the setup phase and registered, because any APB
+  // pin in the access phase ends up in front of every counter's carry chain.
+  // APB3 always follows a setup with its access, and pready has no wait state,
+  // so the registered flag alone falls on the edge that completes the write.
   reg cnt_clear_setup_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -201,7 +201,7 @@ module mms_regs (
     end
   end
 
-  assign cnt_clear = cnt_clear_setup_q & penable;
+  assign cnt_clear = cnt_clear_setup_q;
 
   genvar gi;
   generate
