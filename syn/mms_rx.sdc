@@ -4,7 +4,10 @@ set clk_period 3200.0
 
 # Clock
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50.0 [get_clocks clk]
+# Jitter and skew margin for setup. Hold only needs the skew part, and the full
+# figure on hold put a buffer on most flop-to-flop paths.
+set_clock_uncertainty -setup 50.0 [get_clocks clk]
+set_clock_uncertainty -hold 10.0 [get_clocks clk]
 
 # Port budgets
 # Neighbouring blocks launch from and capture into registers on clk. We give
@@ -33,7 +36,8 @@ set_false_path -from [get_ports rst_n]
 # Before placement the synchronized reset is one unbuffered net to every
 # register, so its recovery and removal checks mean nothing until layout
 # builds the reset tree. Synthesis sets MMS_TIME_DATA_ONLY and times data pins
-# only. Layout leaves it unset and times the reset pins.
+# only. Layout sets it for placement too and takes the exception back from
+# resizing on, so the routed design has its reset pins timed.
 if {[info exists ::env(MMS_TIME_DATA_ONLY)] && $::env(MMS_TIME_DATA_ONLY) == 1} {
   set_false_path -to [all_registers -async_pins]
 }

@@ -1,0 +1,55 @@
+# Layout of mms_rx in ASAP7 from the synthesized netlist
+
+PNR_CONFIG_DIR := $(realpath $(dir $(lastword $(MAKEFILE_LIST))))
+PROJECT_ROOT := $(realpath $(PNR_CONFIG_DIR)/../..)
+
+export DESIGN_NAME = mms_rx
+export PLATFORM = asap7
+
+# Netlist and constraints
+export SYNTH_NETLIST_FILES ?= $(PROJECT_ROOT)/build/syn/mms_rx.v
+export SDC_FILE = $(PROJECT_ROOT)/syn/mms_rx.sdc
+
+# Corners
+# Setup and hold are checked at both corners, SS 0.63 V 100 C and FF 0.77 V
+# 25 C. Steps that time one corner only use the slow one.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+# The core is sized for 45% of the synthesized cell area. Hold repair adds
+# about 40% to that area at the current constraints, and the reset and clock
+# trees need room as well.
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.62
+
+# Reset timing
+# The flow reads the constraints with the data-only exception of synthesis,
+# because the reset net is one unbuffered net until placement. The hook takes
+# the exception back from resizing on, where the reset tree is built. Resizing
+# and detailed placement read the floorplan's constraints again, so the hook
+# runs in each step up to clock tree synthesis, whose constraints all later
+# steps read.
+export MMS_TIME_DATA_ONLY = 1
+export PRE_RESIZE_TCL = $(PNR_CONFIG_DIR)/time_resets.tcl
+export PRE_DETAIL_PLACE_TCL = $(PNR_CONFIG_DIR)/time_resets.tcl
+export PRE_CTS_TCL = $(PNR_CONFIG_DIR)/time_resets.tcl
+
+# Timing repair
+# The clock uncertainty of 50 ps applies to hold as well, so at the fast
+# corner nearly every register needs delay cells, far more than the flow's
+# limit of 20% new buffers. The hook repeats the hold repair after clock tree
+# synthesis with a higher limit. The margin of 5 ps keeps hold met through the
+# small parasitic changes of detailed routing.
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN = 5
+export POST_CTS_TCL = $(PNR_CONFIG_DIR)/repair_hold.tcl
+
+# Sign-off figures, written after extraction of the routed layout
+export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/signoff.tcl
+
+export NUM_CORES ?= $(shell nproc)
