@@ -449,9 +449,9 @@ def main():
             sys.exit("draw: %s exists; the table is drawn once, use --add N for more rows" % TABLE)
         with open(TABLE) as handle:
             for text in handle.read().split("\n"):
-                if text.startswith("#") or not text:
-                    header.append(text) if text else None
-                elif not text.startswith("id\t"):
+                if text.startswith("#"):
+                    header.append(text)
+                elif text and not text.startswith("id\t"):
                     rows.append(text.split("\t"))
     count = args.add or DRAW_PER_CLASS
     taken = {(row[3], row[4]) for row in rows}
