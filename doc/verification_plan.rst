@@ -1,0 +1,304 @@
+Verification plan
+#################
+
+The receive block is verified at the top level by one self-checking testbench
+(``mms_tb``) that drives the line and the APB bus, takes both AXI4-Stream
+outputs through client sinks, and hands every port to a passive checker
+(``mms_tb_checker``). The checker holds the transaction-level reference model.
+Every expected frame, status, timestamp, counter value and verify or respond
+pulse comes from that model, which was written from the interface
+specification alone, without reading the RTL. Where the model and the design
+disagree, the interface specification decides which one is fixed.
+
+Testbench
+=========
+
+Stimulus
+--------
+
+The link-partner model (``mms_tb_pkg``) builds mPackets octet by octet: express
+frames, preempted frames cut at random legal points, verify and respond
+exchanges, and raw mPackets for the malformed cases. Its FCS comes from zlib's
+``crc32`` through DPI-C, and its mCRC is that value XOR 0xFFFF0000. The PHY
+model (``mms_tb_phy``) puts the symbols on the 32-bit line, paces them with the
+strobe at 10, 5, 2.5 or 1 Gb/s from a random phase, and fills the line with
+random words out of reset. The two client sinks drive ``tready`` at random and
+check the AXI4-Stream rules. The APB model (``mms_tb_apb``) makes single and
+back-to-back transfers.
+
+Reference model
+---------------
+
+``mms_model_pkg`` is the model. It sees the line exactly as the block does,
+one accepted word at a time with the ``ptp_time`` of that cycle, and it sees
+every completed APB write. From these it cuts mPackets, classifies them with
+the rejects in their order of precedence, computes each verdict with zlib's
+``crc32`` (the preemptable CRC run carried across fragments), and runs the
+express checks, the assembly state (idle, open, pending, discarding) with the
+wait counter, the timestamps, the verify and respond rules, the fault status,
+the sticky status bits and all 29 counters. Its output is a queue of expected
+frames per stream and a queue of owed pulses, each with its deadline.
+
+The specification leaves a few outcomes open, and the model keeps every
+allowed outcome alive rather than guess. It does this by holding more than one
+copy of its state (a *hypothesis*) and dropping a copy as soon as the design
+shows a result that the copy cannot explain. Copies whose state becomes equal
+are merged. A new copy is made in these cases.
+
+* A register write whose value changed completes between 3 cycles before a
+  start word and 4P + 2 cycles after it. One copy gives the mPacket the old
+  configuration and one the new. The wait registers are among those latched,
+  and a late write can still reach them after a short mPacket has ended.
+* A start word latches changed ``CONFIRM_WAIT`` or ``RESUME_TIMEOUT`` values
+  while a wait expiry is inside its margin. One copy takes the expiry under
+  the old values and one goes on with the new.
+* An assembly event (the W1 word of a non-express mPacket, an mPacket that
+  ends in its header, or a line error while a frame is pending) arrives while
+  a wait expiry is inside its margin. One copy takes the expiry first and one
+  does not. The margin runs from 2 accepted words before the register value
+  to 18 after it, which covers the specification's 16 words late plus our own
+  counting of where the count starts.
+* ``PRE_EN`` is cleared while a wait expiry is inside its margin.
+
+The checker reports how many of each it met and how many frames were matched
+while more than one copy was alive.
+
+Scoreboard
+----------
+
+Each stream's beats are collected into frames. Every beat must carry the
+frame's timestamp, every beat but the last must have ``tkeep`` 0xF and zero
+status, and the last beat's ``tkeep`` must be 0x1, 0x3, 0x7 or 0xF. A finished
+frame is compared with the head of the expected queue for data, status and
+timestamp. While one copy of the model is still building a frame that could
+explain the delivered one (a truncated frame leaves before its frame has
+closed), the comparison waits, so that no copy is ruled out too early. Besides
+an exact match the specification allows two outcomes of backpressure, and the
+scoreboard accepts exactly those:
+
+* a frame truncated to a non-empty prefix of whole beats, with status
+  truncated alone and the right timestamp, counted as a truncation.
+* an expected frame that never appears, counted as a drop.
+
+Both are accepted only if the buffer could have been full. Because a beat on
+the port counts in the occupancy and the buffer is empty whenever ``tvalid`` is
+low, the occupancy can be at most 1 plus the number of stalled cycles
+(``tvalid`` high, ``tready`` low) since ``tvalid`` was last low. The
+scoreboard therefore requires at least 29 such stalls in a row of busy cycles
+around the frame. The inferred truncations and drops feed the model's
+``*_TRUNC`` and ``*_DROP`` counters, so the counter reads check them against
+the design.
+
+An expected frame that has not appeared after the stream has been idle for 64
+cycles, with no chance of a full buffer, is a missing frame. A frame that the
+design delivers and no copy of the model expects is an error.
+
+Registers and counters
+----------------------
+
+Every APB read is compared with the model and every access is checked for
+``pslverr``. Configuration registers are compared exactly. Fault status bits
+are compared once the fault state has been stable for 64 cycles and is not
+near the 128-word clear, and the verify and respond bits once no pulse is owed.
+
+A counter read is compared only when the model knows the value exactly: no
+mPacket in progress or ended in the last 64 cycles, no output beat and no
+counter event in the last 64 cycles, no expected frame outstanding, and no
+wait inside its expiry margin. Other counter reads are counted as not
+compared. A counter clear normally leaves a known value. Events in the 40
+cycles before it may be counted on either side, since the block may count up
+to 32 cycles late, and the model keeps that slack for each counter until a
+read settles it. A clear while frames are still unmatched makes the buffer
+counters unknown until the next clear or reset.
+
+Verify and respond
+------------------
+
+Each good verify or respond mPacket owes one pulse on its output between the
+cycle after the word that holds its terminate and 2P + 6 cycles after it,
+where P is the strobe period measured on the line. A pulse that no copy owes,
+and an owed pulse that misses its deadline, are errors. The model sets the
+sticky status bit when it matches the pulse.
+
+Reset
+-----
+
+While ``rst_n`` is low and up to edge r + 1, both ``tvalid`` outputs, ``pready``,
+``pslverr`` and both pulses must be low. On ``rst_n`` falling the checker
+drops the model state, every expected and partly delivered frame and every
+owed pulse, and starts again from the reset values. The first word and APB
+access taken are those sampled at edge r + 2.
+
+The checker ends with a summary (``final_report``) of what it compared, the
+ambiguities it met, and any frame or pulse still outstanding. A frame seen but
+never matched counts as an error there. ``errors()`` returns the number of
+mismatches, and every test fails when it is not zero.
+
+Cover points
+============
+
+The covergroups sit in the checker and are sampled from the model, so they
+count what the line carried and what the block was expected to do. They use
+plain crosses only, so the simulator and Verilator collect the same bins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - covergroup
+     - bins
+   * - ``cg_mpacket``
+     - class (express, SMD-S, SMD-C, verify, respond, reject), reject reason
+       (short, bad preamble, disabled, unknown SMD, unknown frag count),
+       end lane 0 to 3 and lane-0 start, verdict, error tag, and the crosses of
+       class with end lane, verdict and error tag
+   * - ``cg_assembly``
+     - assembly state crossed with the event that met it (SMD-S, matching and
+       other SMD-C, final, non-final, bad or error tag, reject, verify or
+       respond, wait expiry, ``PRE_EN`` cleared, line error)
+   * - ``cg_status``
+     - each status bit on each stream
+   * - ``cg_counter``
+     - an event on each of the 29 counters
+   * - ``cg_rate``
+     - strobe period 1, 2, 4 and 10 crossed with the mPacket class
+   * - ``cg_buffer``
+     - truncation and whole-frame drop on each stream
+   * - ``cg_reset``
+     - reset in each assembly state, inside and outside an mPacket
+
+Tests
+=====
+
+Each test is ``mms_tb`` run with ``+test=NAME`` on a fixed seed, with the
+design started from a random register state, and each ends with the line
+``top-TARGET: N passed, M failed``. The tests check their own expectations as
+well as the checker's, and a test fails when either finds a mismatch. Every
+target below is one of the targets that ``make test`` runs, and each can be
+run alone (for example ``make test-top-preemption``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 58 26
+
+   * - test
+     - what it checks
+     - make targets
+   * - ``smoke``
+     - express and single-fragment preemptable frames end to end
+     - ``test-top-smoke``
+   * - ``latency``
+     - first express beat 4P + 2 cycles after its start word, with
+       preemptable traffic, holds and verify exchanges mixed in, and zero
+       variation
+     - ``test-top-latency-10g``, ``-5g``, ``-2g5``, ``-1g``
+   * - ``throughput``
+     - back-to-back minimum frames (64 to 67 octets, every terminate lane),
+       minimum fragments and both classes interleaved at the minimum gap, one
+       beat per accepted word with ``tready`` high
+     - ``test-top-throughput-10g``, ``-5g``, ``-2g5``, ``-1g``
+   * - ``line_errors``
+     - start outside lane 0, control characters inside an mPacket, a start in
+       lane 0 inside an mPacket, a terminate in every lane, and each control
+       character in lane 0 after a full word on both classes
+     - ``test-top-line-errors``
+   * - ``frame_errors``
+     - 0 to 8 octets after the header for every class, unknown SMD and frag
+       count, bad preamble, FCS error, an mCRC trailer on express, runt,
+       oversize, and ``MAX_LEN`` raised and lowered between fragments and
+       changed mid-frame
+     - ``test-top-frame-errors``
+   * - ``buffer_full``
+     - a full buffer at a frame start and mid-frame on each class, with the
+       timestamp of the truncated beat
+     - ``test-top-buffer-full``
+   * - ``preemption``
+     - mCRC across two words, counts wrapping past 3, SMD-C in idle and after
+       a lost fragment, SMD-S while open, a link fault mid-fragment, false
+       finals on the SMD-S and a later fragment, pending followed by a reject,
+       a verify exchange, a mismatched SMD-C and express frames, residual
+       bytes of 5, 6 and 7, and ``PRE_EN`` cleared between fragments
+     - ``test-top-preemption``
+   * - ``waits``
+     - confirm wait and resume timeout with the 16-word margin on each side, a
+       long first fragment followed by a long legal hold, the count restarted
+       by a verify exchange and not by express traffic, false finals with the
+       continuation before and after the confirm wait, and a lone frame
+       released good when the confirm wait is not below the resume timeout
+     - ``test-top-waits``
+   * - ``verify``
+     - good and bad verify and respond, an error-tagged verify, exchanges
+       between fragments, and detection disabled
+     - ``test-top-verify``
+   * - ``registers``
+     - reset values against the register header, back-to-back accesses,
+       reserved bits, ignored ``paddr[1:0]``, ``pslverr`` cases, fault status
+       and W1C, and counters driven by traffic and then cleared
+     - ``test-top-registers``
+   * - ``reset``
+     - reset in mid-traffic on each class, then a start word and an APB access
+       at edge r + 2
+     - ``test-top-reset``
+   * - ``enables``
+     - ``RX_EN`` cleared outside and inside an mPacket, and ``PRE_EN`` cleared
+       while open, pending and discarding and inside final and non-final
+       fragments, with the write swept across the terminate word
+     - ``test-top-enables``
+   * - ``counter_events``
+     - a counter clear swept from 4 cycles before an express frame's terminate
+       word to 40 after it, and a reject followed by an SMD-C in idle at the
+       minimum gap in every terminate lane (two ``SMD_ERR`` events close
+       together)
+     - ``test-top-counter-events``
+   * - ``random``
+     - random traffic of every class with bursts, lost fragments, faults and
+       random ``tready``, at three rates
+     - ``test-top-random-10g``, ``-2g5``, ``-1g``
+   * - ``random`` with stress
+     - the same with short waits and register writes between bursts, and
+       (``-window``) writes while traffic runs
+     - ``test-top-random-stress-10g``, ``-2g5``, ``-1g``, ``-window``,
+       ``-expiry``
+   * - ``campaign``
+     - 20,000 fragments with injected bursts, every burst of 32 bits or less
+       detected, longer undetected patterns listed and never on a good status
+     - ``test-top-campaign``
+
+Readings of the specification
+=============================
+
+The model takes these readings where the interface specification leaves room.
+
+* An express mPacket with no data octet is never oversize, only runt (with
+  FCS and PHY error as its verdict and tag say).
+* A preemptable frame's last partial beat is checked against ``MAX_LEN`` when
+  the frame closes, however it closes, and oversize then replaces the close
+  status. This follows the express rule that a frame whose length + 4 passes
+  the maximum is cut at its last beat.
+* A frame closed by the resume timeout counts in both ``PRE_TIMEOUT`` and
+  ``ASM_ERR``, since the counters count frames by their status.
+* The wait counter restarts at the word that ends a non-express mPacket, and it
+  also counts the start and SMD words of the mPacket. The expiry margin covers
+  the difference to any other reading.
+* A wait register value that a start latches below the current count is
+  taken as reached at that start, so its expiry falls within the margin after
+  the start word.
+* A line error and an alignment error are judged by the ``RX_EN`` value in the
+  register when the word is taken. A start outside lane 0 in an ignored word
+  other than the one that ends the skip is not counted in ``ALIGN_ERR``.
+* Runt on a released frame is checked on the data octets appended, and a
+  frame that is released with no data octet is counted but not delivered.
+
+Limits of the checker
+=====================
+
+* The full-buffer test for truncations and drops is a bound, not a model of
+  the buffer. A design that truncated a frame early during a long stall would
+  pass the frame comparison, though not the counter reads.
+* Counters are not compared while traffic is in flight. Tests must read them
+  after the line has been quiet for 64 cycles.
+* The ``STATUS`` fault bits are not compared within 8 words of the 128-word
+  clear, and ``LINK_FAULT`` assumes a fault set set again near that point is
+  counted once.
+* A ``PRE_EN`` write within 4 cycles of an SMD-S that releases a pending frame
+  is not forked. Tests must keep that distance.

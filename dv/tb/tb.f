@@ -1,0 +1,6 @@
++incdir+dv/tb
+dv/tb/mms_tb_pkg.sv
+dv/tb/mms_tb_phy.sv
+dv/tb/mms_tb_axis_sink.sv
+dv/tb/mms_tb_apb.sv
+dv/tb/mms_tb.sv
