@@ -422,7 +422,9 @@ Preemptable enable
 and SMD-C mPackets that start while it is 0 are rejected as disabled. When the
 bit is 0 and no non-express mPacket is being received, an open frame closes
 with assembly error, a pending frame closes as unconfirmed, and discarding goes
-to idle.
+to idle. An mPacket whose header has not been classified yet counts as being
+received, because it may be a continuation of the open frame. The waits'
+expiries wait for the header in the same way.
 
 Status of a closed frame
 ------------------------
@@ -767,8 +769,11 @@ Reset
 ``rst_n`` resets the whole block asynchronously and is released inside the
 block through a two-stage synchronizer. Let edge r be the first rising edge of
 ``clk`` at which ``rst_n`` is sampled high. The logic leaves reset after edge
-r + 1, so a start word sampled at edge r + 2, and an APB access whose setup
-phase is sampled at edge r + 2, are the first to be taken.
+r + 1, so a start word sampled at edge r + 2 is the first to be taken.
+``pready`` rises after edge r + 1, so the first APB access to complete is one
+whose access phase is sampled at edge r + 2. A master that starts its setup
+phase in the first cycle after reset (sampled at edge r + 2) completes at edge
+r + 3.
 
 While ``rst_n`` is low and up to edge r + 1, ``m_exp_tvalid``, ``m_pre_tvalid``,
 ``pready``, ``pslverr``, ``vr_verify_rcvd`` and ``vr_respond_rcvd`` are low and

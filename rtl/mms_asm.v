@@ -8,6 +8,7 @@ module mms_asm (
     input  wire        rst_n,
     // line time and words outside any mPacket
     input  wire        rxin_step,
+    input  wire        rxin_first_s2,
     input  wire        rxin_line_err_s2,
     // configuration
     input  wire        regs_pre_en,
@@ -88,6 +89,7 @@ module mms_asm (
   reg                 pre_en_s4;
   reg                 line_err_s3;
   reg                 in_line_err_s4;
+  reg                 in_sof_s4;
 
   // Configuration latched at every mPacket start
   reg [MAX_LEN_W-1:0] hdr_room_s4;
@@ -124,6 +126,7 @@ module mms_asm (
       pre_en_s4 <= 1'b0;
       line_err_s3 <= 1'b0;
       in_line_err_s4 <= 1'b0;
+      in_sof_s4 <= 1'b0;
     end else begin
       in_step_s4 <= rxin_step;
       in_hdr_s4 <= rxin_step && smd_hdr_s3;
@@ -144,20 +147,29 @@ module mms_asm (
       // line order. A word outside any mPacket never shares a step with an end event.
       if (rxin_step) line_err_s3 <= rxin_line_err_s2;
       in_line_err_s4 <= rxin_step && line_err_s3;
+      in_sof_s4 <= rxin_step && rxin_first_s2;
+    end
+  end
+
+  // The waits are latched at every start word, so that an mPacket which ends in
+  // W0 and never reaches its header still takes the new values.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_room_s4 <= MAX_LEN_RESET - 14'd4;
+    end else if (rxin_step && smd_hdr_s3) begin
+      hdr_room_s4 <= (regs_max_len < 14'd4) ? {MAX_LEN_W{1'b0}} : regs_max_len - 14'd4;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hdr_room_s4 <= MAX_LEN_RESET - 14'd4;
-      confirm_wait_s4 <= CONFIRM_WAIT_RESET;
+      confirm_wait_s4   <= CONFIRM_WAIT_RESET;
       resume_timeout_s4 <= RESUME_TIMEOUT_RESET;
-      confirm_first_s4 <= 1'b0;
-    end else if (rxin_step && smd_hdr_s3) begin
-      hdr_room_s4 <= (regs_max_len < 14'd4) ? {MAX_LEN_W{1'b0}} : regs_max_len - 14'd4;
-      confirm_wait_s4 <= regs_confirm_wait;
+      confirm_first_s4  <= 1'b0;
+    end else if (rxin_step && rxin_first_s2) begin
+      confirm_wait_s4   <= regs_confirm_wait;
       resume_timeout_s4 <= regs_resume_timeout;
-      confirm_first_s4 <= regs_confirm_wait < regs_resume_timeout;
+      confirm_first_s4  <= regs_confirm_wait < regs_resume_timeout;
     end
   end
 
@@ -165,6 +177,7 @@ module mms_asm (
   // increment and the 24-bit compare in separate cycles, which the
   // specification's expiry margin allows.
   reg asm_busy_s4;
+  reg asm_unclassified_s4;
   reg [WAIT_W-1:0] asm_wait_count_s4;
   reg confirm_hit_s4;
   reg resume_hit_s4;
@@ -178,11 +191,13 @@ module mms_asm (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       asm_busy_s4 <= 1'b0;
+      asm_unclassified_s4 <= 1'b0;
       asm_wait_count_s4 <= {WAIT_W{1'b0}};
       confirm_hit_s4 <= 1'b0;
       resume_hit_s4 <= 1'b0;
     end else begin
       asm_busy_s4 <= !asm_wait_restart_s4 && (asm_busy_s4 || hdr_hold);
+      asm_unclassified_s4 <= in_sof_s4 || (asm_unclassified_s4 && !in_hdr_s4 && !in_end_s4);
       asm_wait_count_s4 <= wait_count_next;
       confirm_hit_s4 <= !asm_wait_restart_s4 && (asm_wait_count_s4 >= confirm_wait_s4);
       resume_hit_s4 <= !asm_wait_restart_s4 && (asm_wait_count_s4 >= resume_timeout_s4);
@@ -251,8 +266,11 @@ module mms_asm (
   wire reject_close = in_pending &&
       ((in_end_s4 && (in_class_s4 == CLASS_REJECT)) || in_line_err_s4);
 
-  // Waits and the enable act only between non-express mPackets
-  wire timed_ok = !asm_busy_s4 && !hdr_hold && !asm_wait_restart_s4 && !start_evt && !in_line_err_s4;
+  // Waits and the enable act only between non-express mPackets. From a start
+  // word until its header is classified the mPacket may be a continuation, so
+  // nothing is timed out then either.
+  wire timed_ok = !asm_busy_s4 && !hdr_hold && !asm_unclassified_s4 && !in_sof_s4 &&
+      !asm_wait_restart_s4 && !start_evt && !in_line_err_s4;
   wire timed_timeout = timed_ok && pre_en_s4 && in_open && resume_hit_s4;
   wire timed_unconfirmed = timed_ok && in_pending &&
       (!pre_en_s4 || (confirm_first_s4 && confirm_hit_s4));

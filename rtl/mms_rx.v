@@ -265,6 +265,7 @@ module mms_rx (
       .clk                (clk),
       .rst_n              (rst_n_sync),
       .rxin_step          (rxin_step),
+      .rxin_first_s2      (rxin_first_s2),
       .rxin_line_err_s2   (rxin_line_err_s2),
       .regs_pre_en        (regs_pre_en),
       .regs_max_len       (regs_max_len),

@@ -88,6 +88,7 @@ module tb_mms_asm;
     bit [1:0]  verdict;
     bit        err;
     bit        line_err;
+    bit        sof;
     bit        ts_valid;
     bit [63:0] ts;
   } step_t;
@@ -105,6 +106,7 @@ module tb_mms_asm;
 
   logic        rxin_step;
   logic        rxin_line_err_s2;
+  logic        rxin_first_s2;
   logic        regs_pre_en;
   logic [13:0] regs_max_len;
   logic [23:0] regs_confirm_wait;
@@ -144,6 +146,7 @@ module tb_mms_asm;
       .clk                (clk),
       .rst_n              (rst_n),
       .rxin_step          (rxin_step),
+      .rxin_first_s2      (rxin_first_s2),
       .rxin_line_err_s2   (rxin_line_err_s2),
       .regs_pre_en        (regs_pre_en),
       .regs_max_len       (regs_max_len),
@@ -632,6 +635,8 @@ module tb_mms_asm;
       if (length > 0) pkt.push_back(idle_step());
       if ((length % 4) == 0) pkt.push_back(idle_step());
     end
+    // The start word is in s2 one step before it reaches s3
+    pkt[0].sof = 1;
     foreach (pkt[i]) push(pkt[i]);
   endfunction
 
@@ -794,6 +799,7 @@ module tb_mms_asm;
   task automatic drive_garbage();
     rxin_step = 1'b0;
     rxin_line_err_s2 = 1'($urandom());
+    rxin_first_s2 = 1'($urandom());
     smd_hdr_s3 = 1'($urandom());
     smd_class_s3 = 3'($urandom());
     crc_word_s3 = 1'($urandom());
@@ -855,6 +861,7 @@ module tb_mms_asm;
       end
       drive_step(s);
       rxin_line_err_s2 = (steps.size() > 0) ? steps[0].line_err : 1'b0;
+      rxin_first_s2 = (steps.size() > 0) ? steps[0].sof : 1'b0;
     end
     @(negedge clk);
     drive_garbage();
