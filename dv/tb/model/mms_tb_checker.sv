@@ -92,19 +92,54 @@ module mms_tb_checker (
   bit cov_reset_in_mpacket;
 
   covergroup cg_mpacket;
-    cp_kind: coverpoint cov_kind;
-    cp_reason: coverpoint cov_reason;
+    cp_kind: coverpoint cov_kind {
+      bins express = {K_EXPRESS};
+      bins start = {K_START};
+      bins cont = {K_CONT};
+      bins verify = {K_VERIFY};
+      bins respond = {K_RESPOND};
+      bins reject = {K_REJECT};
+    }
+    cp_reason: coverpoint cov_reason {
+      bins none = {R_NONE};
+      bins short = {R_SHORT};
+      bins preamble = {R_PREAMBLE};
+      bins disabled = {R_DISABLED};
+      bins smd = {R_SMD};
+      bins frag = {R_FRAG};
+    }
     cp_end_lanes: coverpoint cov_end_lanes {bins lanes[] = {[0 : 4]};}
-    cp_verdict: coverpoint cov_verdict;
-    cp_error_tag: coverpoint cov_error_tag;
+    cp_verdict: coverpoint cov_verdict {
+      bins final_fcs = {V_FINAL};
+      bins nonfinal = {V_NONFINAL};
+      bins bad = {V_BAD};
+    }
+    cp_error_tag: coverpoint cov_error_tag {bins untagged = {0}; bins error_tagged = {1};}
     x_kind_end: cross cp_kind, cp_end_lanes;
     x_kind_verdict: cross cp_kind, cp_verdict;
     x_kind_tag: cross cp_kind, cp_error_tag;
   endgroup
 
   covergroup cg_assembly;
-    cp_from: coverpoint cov_from;
-    cp_event: coverpoint cov_event;
+    cp_from: coverpoint cov_from {
+      bins idle = {AS_IDLE};
+      bins open = {AS_OPEN};
+      bins pending = {AS_PENDING};
+      bins discard = {AS_DISCARD};
+    }
+    cp_event: coverpoint cov_event {
+      bins start = {EV_START};
+      bins cont_match = {EV_CONT_MATCH};
+      bins cont_other = {EV_CONT_OTHER};
+      bins final_fcs = {EV_FINAL};
+      bins nonfinal = {EV_NONFINAL};
+      bins bad_or_tag = {EV_BAD_OR_TAG};
+      bins reject = {EV_REJECT};
+      bins verify_respond = {EV_VR};
+      bins expiry = {EV_EXPIRY};
+      bins pre_en = {EV_PRE_EN};
+      bins line_error = {EV_LINE_ERROR};
+    }
     x_transition: cross cp_from, cp_event;
   endgroup
 
@@ -120,7 +155,14 @@ module mms_tb_checker (
 
   covergroup cg_rate;
     cp_period: coverpoint cov_period {bins period[] = {1, 2, 4, 10};}
-    cp_kind: coverpoint cov_kind;
+    cp_kind: coverpoint cov_kind {
+      bins express = {K_EXPRESS};
+      bins start = {K_START};
+      bins cont = {K_CONT};
+      bins verify = {K_VERIFY};
+      bins respond = {K_RESPOND};
+      bins reject = {K_REJECT};
+    }
     x_period_kind: cross cp_period, cp_kind;
   endgroup
 
@@ -131,8 +173,13 @@ module mms_tb_checker (
   endgroup
 
   covergroup cg_reset;
-    cp_state: coverpoint cov_reset_state;
-    cp_in_mpacket: coverpoint cov_reset_in_mpacket;
+    cp_state: coverpoint cov_reset_state {
+      bins idle = {AS_IDLE};
+      bins open = {AS_OPEN};
+      bins pending = {AS_PENDING};
+      bins discard = {AS_DISCARD};
+    }
+    cp_in_mpacket: coverpoint cov_reset_in_mpacket {bins between = {0}; bins within_mpacket = {1};}
     x_state_line: cross cp_state, cp_in_mpacket;
   endgroup
 
