@@ -775,8 +775,9 @@ whose access phase is sampled at edge r + 2. A master that starts its setup
 phase in the first cycle after reset (sampled at edge r + 2) completes at edge
 r + 3.
 
-While ``rst_n`` is low and up to edge r + 1, ``m_exp_tvalid``, ``m_pre_tvalid``,
-``pready``, ``pslverr``, ``vr_verify_rcvd`` and ``vr_respond_rcvd`` are low and
+While ``rst_n`` is low and up to edge r + 1, ``m_exp_tvalid``, ``m_exp_tlast``,
+``m_pre_tvalid``, ``m_pre_tlast``, ``pready``, ``pslverr``, ``vr_verify_rcvd``
+and ``vr_respond_rcvd`` are low and
 the line is ignored. A reset discards every frame in flight, the contents of
 both buffers, the assembly state, the counters and the registers, which return
 to their reset values. ``rst_n`` is also the reset of the two AXI4-Stream

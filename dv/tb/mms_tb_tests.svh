@@ -175,6 +175,18 @@
     bump(ALIGN_ERR, 2);
     idle_words(2);
     send_express(64, 2);
+    // start in lane 1 with idles after it in the same word: the skip runs on to the
+    // next word with an idle or terminate, so the express mPacket is ignored
+    put_word({CH_IDLE, CH_IDLE, CH_START, 8'h55}, 4'b1110);
+    bump(ALIGN_ERR);
+    send(express(random_octets(100)), 2);
+    send_express(80, 2);
+    // the word that ends the skip holds a start in lane 3, which counts and skips again
+    put_word({8'h55, CH_START, 8'h55, 8'h55}, 4'b0100);
+    put_word({CH_START, CH_IDLE, CH_IDLE, CH_IDLE}, 4'b1111);
+    bump(ALIGN_ERR, 2);
+    send(express(random_octets(100)), 2);
+    send_express(80, 2);
 
     // a control character inside the data in lane k
     begin
@@ -220,6 +232,25 @@
       bump(EXP_PHY_ERR);
       bump(CODE_ERR);
       bump(EXP_GOOD);
+    end
+
+    // I I S D inside the data: the idle ends it, and the start neither opens nor counts
+    data = random_octets(120);
+    p = express(data);
+    begin
+      syms_t s;
+      for (int i = 0; i < 8 + 80; i++) s.push_back(p.syms[i]);
+      s.push_back({1'b1, CH_IDLE});
+      s.push_back({1'b1, CH_IDLE});
+      s.push_back({1'b1, CH_START});
+      s.push_back({1'b0, 8'h55});
+      put_syms(s);
+      idle_words(2);
+      expect_frame(0, head(data, 76), ST_FCS | ST_PHY);
+      bump(EXP_FCS_ERR);
+      bump(EXP_PHY_ERR);
+      bump(CODE_ERR);
+      send_express(80, 2);
     end
 
     // terminate in every lane
@@ -651,6 +682,52 @@
     send_express(70, 2);
     send_preempted('{70, 70}, 3, release_words());
 
+    // false final with the continuation gone without a trace: released good with the
+    // first fragment alone, the limit the specification states
+    data = random_octets(200);
+    fragment(data, 0, '{100, 100}, frags);
+    frags[0].trailer ^= MCRC_MASK;
+    frags[0].build();
+    send(frags[0], 50);
+    expect_frame(1, head(data, 100), ST_GOOD);
+    bump(PRE_GOOD);
+
+    // false final, then the continuation rejected for a damaged frag count
+    data = random_octets(200);
+    fragment(data, 0, '{100, 100}, frags);
+    frags[0].trailer ^= MCRC_MASK;
+    frags[0].build();
+    send(frags[0], 3);
+    frags[1].syms[7] = {1'b0, frag_count(0) ^ 8'h01};
+    send(frags[1], 3);
+    expect_frame(1, head(data, 100), ST_ASM);
+    bump(ASM_ERR);
+    bump(SMD_ERR);
+    send_preempted('{90}, 1, 3);
+
+    // the final fragment with its FCS turned into the mCRC, then the next SMD-S
+    data = random_octets(200);
+    fragment(data, 0, '{100, 100}, frags);
+    frags[1].trailer ^= MCRC_MASK;
+    frags[1].build();
+    send(frags[0], 3);
+    send(frags[1], 3);
+    expect_frame(1, data, ST_ASM);
+    bump(ASM_ERR);
+    bump(FRAG_RX);
+    send_preempted('{80}, 1, 3);
+
+    // six fragments whose four middle continuations (counts 0 to 3) are rejected for a
+    // bad preamble: the last one's count 0 matches, but its CRC run misses them
+    data = random_octets(380);
+    fragment(data, 2, '{100, 40, 40, 40, 60, 100}, frags);
+    for (int i = 1; i <= 4; i++) frags[i].syms[i] = {1'b0, 8'h54};
+    foreach (frags[i]) send(frags[i], 2);
+    expect_frame(1, concat(head(data, 100), frags[5].data), ST_FCS);
+    bump(PRE_FCS_ERR);
+    bump(BAD_PREAMBLE, 4);
+    bump(FRAG_RX);
+
     // preemptable enable cleared between fragments
     data = random_octets(200);
     fragment(data, 0, '{100, 100}, frags);
@@ -723,7 +800,101 @@
     bump(ASM_OK);
     bump(FRAG_RX);
 
+    // pending, and the final fragment ends with T D D D: the data after the terminate
+    // is part of the ending, so the next SMD-S releases the frame
+    data = random_octets(120);
+    fragment(data, 1, '{120}, frags);
+    begin
+      syms_t s = frags[0].syms;
+      s.push_back({1'b0, 8'h11});
+      s.push_back({1'b0, 8'h22});
+      s.push_back({1'b0, 8'h33});
+      put_syms(s);
+    end
+    idle_words(3);
+    expect_frame(1, data, ST_GOOD);
+    bump(PRE_GOOD);
+    send_preempted('{100}, 2, 3);
+    wait_line_empty();
+    repeat (60) @(posedge clk);
+
+    // pending, then a stray data word and a misaligned start while RX_EN is 0, which
+    // are no line errors: the next SMD-S releases the frame
+    data = random_octets(120);
+    fragment(data, 3, '{120}, frags);
+    send(frags[0], 3);
+    wait_line_empty();
+    repeat (20) @(posedge clk);
+    set_ctrl(32'h6);
+    repeat (20) @(posedge clk);
+    put_word(32'h1234_5678, 4'h0);
+    put_word({8'h55, CH_START, 8'h55, 8'h55}, 4'b0100);
+    idle_words(4);
+    wait_line_empty();
+    repeat (20) @(posedge clk);
+    set_ctrl(32'h7);
+    repeat (20) @(posedge clk);
+    expect_frame(1, data, ST_GOOD);
+    bump(PRE_GOOD);
+    send_preempted('{100}, 0, 3);
+
+    // pending, then a skip whose last word holds another start in lane 2
+    data = random_octets(120);
+    fragment(data, 2, '{120}, frags);
+    send(frags[0], 2);
+    put_word({8'h55, 8'h55, CH_START, 8'h55}, 4'b0010);
+    put_word({8'h55, CH_START, CH_IDLE, CH_IDLE}, 4'b0111);
+    bump(ALIGN_ERR, 2);
+    idle_words(2);
+    expect_frame(1, data, ST_ASM);
+    bump(ASM_ERR);
+    send_preempted('{100}, 1, 3);
+
+    // false final, then the continuation with an error character for its start, then
+    // a one-fragment frame; the first frame must close at the damaged words
+    damaged_continuation(0);
+    send_preempted('{100}, 1, release_words());
+
+    // a one-fragment frame ended by a terminate in lane 0 of the word after its
+    // trailer, released by the resume timeout, then the next frame
+    data = random_octets(100);
+    put_syms(lane0_control_case(PREAMBLE, smd_s(0), data, {{3{CH_IDLE}}, CH_TERM}, 4'hF));
+    idle_words(release_words());
+    expect_frame(1, data, ST_GOOD);
+    bump(PRE_GOOD);
+    send_preempted('{100}, 1, 3);
+
+    // the damaged continuation at the reset values of the waits, with no SMD-S after it
+    wait_line_empty();
+    configure(7, 1522, 0, 24'hFF_FFFF, 24'h00_FFFF);
+    damaged_continuation(2);
+    idle_words(release_words());
+    wait_line_empty();
+    configure(7, 1522, 0, 24'hFF_FFFF, 400);
+
     epilogue(release_words());
+  endtask
+
+  // SMD-S with its mCRC turned into the FCS, then its SMD-C with the start character
+  // replaced by an error character, whose words are line errors that close the frame
+  task automatic damaged_continuation(int frame_no);
+    mms_mpacket frags[$];
+    octets_t data = random_octets(200);
+    bit [31:0] value;
+    fragment(data, frame_no, '{100, 100}, frags);
+    frags[0].trailer ^= MCRC_MASK;
+    frags[0].build();
+    send(frags[0], 3);
+    frags[1].syms[0] = {1'b1, CH_ERROR};
+    send(frags[1], 3);
+    expect_frame(1, head(data, 100), ST_ASM);
+    bump(ASM_ERR);
+    wait_line_empty();
+    repeat (40) @(posedge clk);
+    reg_read(A_CNT_BASE + 12'(4 * ASM_ERR), value);
+    check(value == expected_counters[ASM_ERR],
+          $sformatf("ASM_ERR reads %0d after the damaged continuation, expected %0d", value,
+                    expected_counters[ASM_ERR]));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -801,6 +972,20 @@
     frags[0].trailer ^= MCRC_MASK;
     frags[0].build();
     send(frags[0], 400);
+    send(frags[1], 100);
+    expect_frame(1, head(data, 100), ST_UNCONF);
+    bump(PRE_UNCONFIRMED);
+    bump(SMD_ERR);
+    bump(FRAG_RX);
+    // false final, then a hold past the confirm wait filled with express frames, which
+    // do not stop the count, then the continuation
+    data = random_octets(200);
+    fragment(data, 1, '{100, 100}, frags);
+    frags[0].trailer ^= MCRC_MASK;
+    frags[0].build();
+    send(frags[0], 0);
+    repeat (4) send_express(300, 0);
+    idle_words(20);
     send(frags[1], 100);
     expect_frame(1, head(data, 100), ST_UNCONF);
     bump(PRE_UNCONFIRMED);
@@ -1010,6 +1195,17 @@
     epilogue(0);
   endtask
 
+  // Both tlast outputs low and known in reset and up to edge r + 1, alongside the
+  // outputs that the reset checks of the testbench cover. Edge 0 is left out for the
+  // same reason as there.
+  always @(posedge clk) begin : tlast_reset_check
+    if (reset_checks && edge_no != 0
+        && (!rst_n || !reset_seen_high || edge_no <= reset_release_edge + 1)
+        && {m_exp_tlast, m_pre_tlast} !== 2'b00)
+      check(0, $sformatf("tlast not low in reset at edge %0d: %b", edge_no,
+                         {m_exp_tlast, m_pre_tlast}));
+  end
+
   // ---------------------------------------------------------------------------
   // Reset in mid-traffic on each class, then a start word and an APB access in the
   // first cycle after the internal reset ends
@@ -1032,9 +1228,14 @@
       taken = cls ? u_pre_sink.beats_taken : u_exp_sink.beats_taken;
       while ((cls ? u_pre_sink.beats_taken : u_exp_sink.beats_taken) < taken + 20) @(posedge clk);
       @(negedge clk);
+      check(m_exp_tvalid === 1'b1 || m_pre_tvalid === 1'b1, "a beat on offer when reset hits");
       rst_n = 1'b0;
       u_phy.line_q.delete();
-      repeat (rnd_range(1, 6)) @(negedge clk);
+      repeat (rnd_range(1, 6)) begin
+        @(negedge clk);
+        check({m_exp_tlast, m_pre_tlast} === 2'b00,
+              $sformatf("tlast %b in reset", {m_exp_tlast, m_pre_tlast}));
+      end
       // rst_n rises before edge r; the start word is sampled at r + 2
       put_word({{3{CH_IDLE}}, CH_IDLE}, 4'hF);
       p = express(random_octets(90));
@@ -1250,35 +1451,28 @@
   // ---------------------------------------------------------------------------
   // Counter clear against an event, and two events on one counter
   task automatic test_counter_events();
-    bit [31:0] value;
-    int reads[$];
-    int first_zero = -1;
     prologue(7, 1522, 0, 24'hFF_FFFF, 400);
     check_exp_frames = 0;
+    clear_sweep(-4);
 
-    // the clear completes from 4 cycles before the terminate word to 40 after it
-    for (int offset = -4; offset <= 40; offset++) begin
-      longint unsigned start_edge;
-      reg_write(A_CMD, 1);
-      repeat (40) @(posedge clk);
-      send(express(random_octets(60)), 2, 1);
-      while (u_phy.start_edges.size() == 0) @(posedge clk);
-      start_edge = u_phy.start_edges.pop_front();
-      while (longint'(edge_no) + 2 < longint'(start_edge) + 18 + offset) @(posedge clk);
-      reg_write(A_CMD, 1);
+    // The same sweep at 2.5 Gb/s. The strobe period only changes under reset, because
+    // the specification holds it constant while the block runs.
+    if (period == 1) begin
+      wait_line_empty();
       repeat (60) @(posedge clk);
-      reg_read(A_CNT_BASE + 4 * EXP_GOOD, value);
-      reads.push_back(int'(value));
+      @(negedge clk);
+      rst_n = 1'b0;
+      period = 4;
+      latency_target = 4 * period + 2;
+      u_phy.period = period;
+      u_phy.phase = rnd_range(0, period - 1);
+      repeat (rnd_range(3, 10)) @(negedge clk);
+      rst_n = 1'b1;
+      repeat (2) @(posedge clk);
+      prologue(7, 1522, 0, 24'hFF_FFFF, 400);
+      clear_sweep(-4 * period);
     end
-    foreach (reads[i]) begin
-      check(reads[i] <= 1, $sformatf("EXP_GOOD reads %0d after a clear", reads[i]));
-      if (reads[i] == 0 && first_zero < 0) first_zero = i;
-      if (first_zero >= 0) check(reads[i] == 0, "an event counted after the clear that followed it");
-    end
-    check(reads[0] == 1, "an event after the clear is counted");
-    check(reads[reads.size() - 1] == 0, "an event 40 cycles before the clear is cleared");
-    $display("%s: clear sweep, EXP_GOOD survives a clear up to %0d cycles after the terminate word",
-             test_name, first_zero - 5);
+
     reg_write(A_CMD, 1);
     foreach (expected_counters[i]) expected_counters[i] = 0;
     repeat (8) @(posedge clk);
@@ -1293,6 +1487,37 @@
     end
     idle_words(4);
     epilogue(release_words());
+  endtask
+
+  // Counter clear completing from first_offset cycles before the terminate word of an
+  // express frame to 40 cycles after it, at the current strobe period
+  task automatic clear_sweep(int first_offset);
+    bit [31:0] value;
+    int reads[$];
+    int first_zero = -1;
+    for (int offset = first_offset; offset <= 40; offset++) begin
+      longint unsigned start_edge;
+      reg_write(A_CMD, 1);
+      repeat (40) @(posedge clk);
+      send(express(random_octets(60)), 2, 1);
+      while (u_phy.start_edges.size() == 0) @(posedge clk);
+      start_edge = u_phy.start_edges.pop_front();
+      // the terminate word of 60 data octets is word 18 after the start word
+      while (longint'(edge_no) + 2 < longint'(start_edge) + 18 * period + offset) @(posedge clk);
+      reg_write(A_CMD, 1);
+      repeat (60) @(posedge clk);
+      reg_read(A_CNT_BASE + 4 * EXP_GOOD, value);
+      reads.push_back(int'(value));
+    end
+    foreach (reads[i]) begin
+      check(reads[i] <= 1, $sformatf("EXP_GOOD reads %0d after a clear", reads[i]));
+      if (reads[i] == 0 && first_zero < 0) first_zero = i;
+      if (first_zero >= 0) check(reads[i] == 0, "an event counted after the clear that followed it");
+    end
+    check(reads[0] == 1, "an event after the clear is counted");
+    check(reads[reads.size() - 1] == 0, "an event 40 cycles before the clear is cleared");
+    $display("%s: clear sweep at strobe period %0d, EXP_GOOD survives a clear up to %0d cycles after the terminate word",
+             test_name, period, first_offset + first_zero - 1);
   endtask
 
   `include "mms_tb_campaign.svh"
