@@ -83,8 +83,8 @@ module mms_asm_checker (
       asm_obuf_keep == 4'hF);
 
   // Assembly state and waits
-  a_state_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) asm_state_s4 <= 2'd3);
+  a_state_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(asm_state_s4));
 
   a_wait_holds_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -129,4 +129,345 @@ bind mms_asm mms_asm_checker u_asm_checker (
     .asm_cnt_asm_ok     (asm_cnt_asm_ok),
     .asm_cnt_smd_err    (asm_cnt_smd_err),
     .asm_cnt_frag_rx    (asm_cnt_frag_rx)
+);
+
+// ----------------------------------------------------------------------------
+// Frame invariants, each the simulation copy of one formal property
+// ----------------------------------------------------------------------------
+
+// One frame at a time is followed from its SMD-S, with the assembly rules
+// applied to the input stream, and compared with what leaves the write port.
+/* verilator lint_off DECLFILENAME */
+// Second module of this file, appended so that the block above stays as it is
+module mms_asm_frame_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        rxin_step,
+    input logic        rxin_first_s2,
+    input logic        rxin_line_err_s2,
+    input logic        regs_pre_en,
+    input logic [13:0] regs_max_len,
+    input logic [23:0] regs_confirm_wait,
+    input logic [23:0] regs_resume_timeout,
+    input logic        smd_hdr_s3,
+    input logic [ 2:0] smd_class_s3,
+    input logic        crc_word_s3,
+    input logic        crc_end_s3,
+    input logic [31:0] crc_data_s3,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Lane 0 is valid in every keep value
+    input logic [ 3:0] crc_keep_s3,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        crc_first_s3,
+    input logic [ 2:0] crc_class_s3,
+    input logic [ 1:0] crc_frame_s3,
+    input logic [ 1:0] crc_frag_s3,
+    input logic [ 1:0] crc_verdict_s3,
+    input logic        crc_err_s3,
+    input logic [63:0] exp_ts_s3,
+    input logic        asm_obuf_valid,
+    input logic [31:0] asm_obuf_data,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [ 3:0] asm_obuf_keep,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        asm_obuf_last,
+    input logic [71:0] asm_obuf_user
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mms_rx_defs.vh"
+  `include "mms_c99_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int MIN_DATA_LEN = C99_MIN_FRAME_LEN - 4;
+  localparam int DRAIN_CYCLES = 4;
+  localparam int EXPIRY_MARGIN = 16;
+  localparam int FRAME_BYTES = 1 << MAX_LEN_W;
+
+  typedef enum logic [1:0] {
+    T_NONE,
+    T_OPEN,
+    T_PENDING,
+    T_DONE
+  } track_state_t;
+
+  // Configuration as latched at each mPacket start, the maximum at its header
+  logic [MAX_LEN_W-1:0] max_len_l;
+  logic [WAIT_W-1:0] confirm_wait_l;
+  logic [WAIT_W-1:0] resume_timeout_l;
+  logic line_err_s3;
+  logic pre_en_q;
+
+  // Wait counter of the specification
+  logic [WAIT_W-1:0] wait_count;
+  logic busy;
+
+  wire is_fragment = (crc_class_s3 == CLASS_START) || (crc_class_s3 == CLASS_CONT);
+  wire ev_start = rxin_step && ((crc_word_s3 && crc_first_s3) || (crc_end_s3 && !crc_word_s3)) &&
+      is_fragment;
+  wire ev_new = ev_start && (crc_class_s3 == CLASS_START);
+  wire ev_reject = rxin_step && crc_end_s3 && (crc_class_s3 == CLASS_REJECT);
+  wire ev_line = rxin_step && line_err_s3;
+  wire non_express_end = rxin_step && crc_end_s3 && (crc_class_s3 != CLASS_EXPRESS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      max_len_l <= MAX_LEN_W'(1522);
+      confirm_wait_l <= '1;
+      resume_timeout_l <= 24'h00_FFFF;
+      line_err_s3 <= 1'b0;
+      pre_en_q <= 1'b1;
+      wait_count <= '0;
+      busy <= 1'b0;
+    end else begin
+      pre_en_q <= regs_pre_en;
+      if (rxin_step) begin
+        line_err_s3 <= rxin_line_err_s2;
+        if (smd_hdr_s3) max_len_l <= regs_max_len;
+        if (rxin_first_s2) begin
+          confirm_wait_l <= regs_confirm_wait;
+          resume_timeout_l <= regs_resume_timeout;
+        end
+        if (non_express_end) wait_count <= '0;
+        else if (!busy && (wait_count != '1)) wait_count <= wait_count + 1'b1;
+        busy <= !crc_end_s3 && (busy || (smd_hdr_s3 && (smd_class_s3 != CLASS_EXPRESS)));
+      end
+    end
+  end
+
+  wire [WAIT_W-1:0] wait_bound = (confirm_wait_l < resume_timeout_l) ? confirm_wait_l :
+      resume_timeout_l;
+  wire release_window = (confirm_wait_l >= resume_timeout_l) && (wait_count >= resume_timeout_l);
+
+  // Followed frame
+  track_state_t t_state;
+  logic t_busy;
+  logic [TS_W-1:0] t_ts;
+  logic [FRAME_W-1:0] t_frame;
+  logic [FRAG_W-1:0] t_frag;
+  logic t_member;
+  logic t_no_good;
+  logic t_final;
+  logic t_unsure;
+  logic t_window;
+  logic [LEN_W-1:0] t_bytes;
+  logic [7:0] t_data[FRAME_BYTES];
+  logic [2:0] t_done_cycles;
+  logic [MAX_LEN_W-1:0] t_max_len;
+
+  // Write port side of the followed frame
+  logic o_open;
+  logic o_closed;
+  logic o_other_open;
+  logic [LEN_W-1:0] o_bytes;
+
+  wire follow = ev_new && !t_busy;
+  wire released_maybe = t_window || release_window;
+  wire match = (crc_frame_s3 == t_frame) && (crc_frag_s3 == t_frag);
+  wire end_bad = crc_err_s3 || (crc_verdict_s3 == VERDICT_BAD);
+  wire end_final = !end_bad && (crc_verdict_s3 == VERDICT_FINAL);
+  wire zero_start = ev_new && !crc_word_s3;
+
+  track_state_t s_state;
+  logic s_member;
+  logic s_no_good;
+  always_comb begin
+    s_state   = t_state;
+    s_member  = t_member;
+    s_no_good = t_no_good;
+    if (follow) begin
+      s_state   = T_OPEN;
+      s_member  = 1'b1;
+      s_no_good = 1'b0;
+    end else if (ev_new && (t_state == T_OPEN)) begin
+      s_state   = T_DONE;
+      s_member  = 1'b0;
+      s_no_good = 1'b1;
+    end else if (ev_new && (t_state == T_PENDING)) begin
+      s_state = T_DONE;
+    end else if (ev_start && (t_state == T_OPEN)) begin
+      s_member = match;
+      if (!match) begin
+        s_state   = T_DONE;
+        s_no_good = 1'b1;
+      end
+    end else if (ev_start && (t_state == T_PENDING)) begin
+      s_state = T_DONE;
+      if (!released_maybe) s_no_good = 1'b1;
+    end
+    if ((ev_reject || ev_line) && (t_state == T_PENDING)) begin
+      s_state = T_DONE;
+      if (!released_maybe) s_no_good = 1'b1;
+    end
+  end
+
+  wire append = rxin_step && crc_word_s3 && s_member && (s_state == T_OPEN);
+  wire [2:0] in_bytes = crc_keep_s3[3] ? 3'd4 : crc_keep_s3[2] ? 3'd3 : crc_keep_s3[1] ? 3'd2 : 3'd1;
+  wire [LEN_W-1:0] base = follow ? '0 : t_bytes;
+  wire member_end = rxin_step && crc_end_s3 && s_member && (s_state == T_OPEN);
+
+  // Output beats of the followed frame
+  wire [TS_W-1:0] out_ts = asm_obuf_user[TUSER_W-1:TUSER_TS_LSB];
+  wire out_mine = asm_obuf_valid && t_busy && (out_ts == t_ts);
+  wire [2:0] out_bytes = asm_obuf_keep[3] ? 3'd4 : asm_obuf_keep[2] ? 3'd3 :
+      asm_obuf_keep[1] ? 3'd2 : 3'd1;
+  wire [LEN_W-1:0] out_total = o_bytes + LEN_W'(out_bytes);
+  wire out_good_last = out_mine && asm_obuf_last && asm_obuf_user[ST_GOOD];
+
+  logic out_order_ok;
+  always_comb begin
+    out_order_ok = 1'b1;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (out_mine && (lane < out_bytes)) begin
+        if ((o_bytes + LEN_W'(lane) >= t_bytes) ||
+            (asm_obuf_data[8*lane+:8] != t_data[MAX_LEN_W'(o_bytes+LEN_W'(lane))]))
+          out_order_ok = 1'b0;
+      end
+    end
+  end
+
+  // The slot frees once the frame has left or can leave nothing more
+  wire slot_free = (out_mine && asm_obuf_last) ||
+      ((t_state == T_DONE) && ((t_bytes == '0) || t_unsure || o_closed));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t_state <= T_NONE;
+      t_busy <= 1'b0;
+      t_ts <= '0;
+      t_frame <= '0;
+      t_frag <= '0;
+      t_member <= 1'b0;
+      t_no_good <= 1'b0;
+      t_final <= 1'b0;
+      t_unsure <= 1'b0;
+      t_window <= 1'b0;
+      t_bytes <= '0;
+      t_done_cycles <= '0;
+      t_max_len <= '0;
+      o_open <= 1'b0;
+      o_closed <= 1'b0;
+      o_other_open <= 1'b0;
+      o_bytes <= '0;
+    end else begin
+      if (asm_obuf_valid && !out_mine) o_other_open <= !asm_obuf_last;
+      if (out_mine) begin
+        o_open <= !asm_obuf_last;
+        o_closed <= o_closed || asm_obuf_last;
+        o_bytes <= out_total;
+      end
+      if ((t_state == T_DONE) && (t_done_cycles != '1)) t_done_cycles <= t_done_cycles + 1'b1;
+      if ((t_state == T_PENDING) && release_window) t_window <= 1'b1;
+      if (((t_state == T_OPEN) || (t_state == T_PENDING)) && !(regs_pre_en && pre_en_q))
+        t_unsure <= 1'b1;
+      if (rxin_step) begin
+        if ((s_state == T_OPEN) && (wait_count >= resume_timeout_l)) t_unsure <= 1'b1;
+        if (t_busy || follow) begin
+          t_state <= s_state;
+          t_member <= s_member && !crc_end_s3;
+          t_no_good <= s_no_good;
+        end
+        if (follow) begin
+          t_busy <= 1'b1;
+          t_ts <= exp_ts_s3;
+          t_frame <= crc_frame_s3;
+          t_frag <= '0;
+          t_final <= 1'b0;
+          t_unsure <= 1'b0;
+          t_window <= 1'b0;
+          t_done_cycles <= '0;
+          t_max_len <= max_len_l;
+          o_open <= 1'b0;
+          o_closed <= 1'b0;
+          o_bytes <= '0;
+        end else if (ev_start && s_member && t_busy) begin
+          t_frag <= t_frag + 1'b1;
+        end
+        if (append) begin
+          for (int lane = 0; lane < 4; lane++) begin
+            if (lane < in_bytes) t_data[MAX_LEN_W'(base+LEN_W'(lane))] <= crc_data_s3[8*lane+:8];
+          end
+        end
+        if (t_busy || follow) t_bytes <= base + (append ? LEN_W'(in_bytes) : '0);
+        if (member_end && (t_busy || follow)) begin
+          if (end_bad || (end_final && zero_start)) begin
+            t_state   <= T_DONE;
+            t_no_good <= 1'b1;
+          end else if (end_final) begin
+            t_state <= T_PENDING;
+            t_final <= 1'b1;
+          end
+        end
+      end
+      if (t_busy && slot_free && !follow) begin
+        t_busy  <= 1'b0;
+        t_state <= T_NONE;
+      end
+    end
+  end
+
+  // In order and exactly once
+  a_frame_order :
+  assert property (@(posedge clk) disable iff (!rst_n) out_mine |-> out_order_ok);
+
+  a_frame_once :
+  assert property (@(posedge clk) disable iff (!rst_n) out_good_last |-> out_total == t_bytes);
+
+  // Good only when every fragment matched
+  a_frame_good :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_good_last |-> !t_no_good && t_final && (t_bytes >= LEN_W'(MIN_DATA_LEN)) &&
+      (t_bytes + 4 <= LEN_W'(t_max_len)));
+
+  // Close before the next frame, once
+  a_frame_close_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      asm_obuf_valid && !out_mine && t_busy |-> !o_open);
+
+  a_frame_close_once :
+  assert property (@(posedge clk) disable iff (!rst_n) out_mine |-> !o_closed && !o_other_open);
+
+  // A closed frame with data reaches the port
+  a_frame_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_busy && (t_state == T_DONE) && (t_bytes != '0) && !t_unsure &&
+      (t_done_cycles >= 3'(DRAIN_CYCLES)) |-> o_closed);
+
+  // A pending frame closes within the wait
+  a_frame_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_busy && (t_state == T_PENDING) && (t_bytes != '0) && !t_unsure && !busy &&
+      ({1'b0, wait_count} >= {1'b0, wait_bound} + (WAIT_W + 1)'(EXPIRY_MARGIN)) |-> o_closed);
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind mms_asm mms_asm_frame_checker u_asm_frame_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .rxin_step          (rxin_step),
+    .rxin_first_s2      (rxin_first_s2),
+    .rxin_line_err_s2   (rxin_line_err_s2),
+    .regs_pre_en        (regs_pre_en),
+    .regs_max_len       (regs_max_len),
+    .regs_confirm_wait  (regs_confirm_wait),
+    .regs_resume_timeout(regs_resume_timeout),
+    .smd_hdr_s3         (smd_hdr_s3),
+    .smd_class_s3       (smd_class_s3),
+    .crc_word_s3        (crc_word_s3),
+    .crc_end_s3         (crc_end_s3),
+    .crc_data_s3        (crc_data_s3),
+    .crc_keep_s3        (crc_keep_s3),
+    .crc_first_s3       (crc_first_s3),
+    .crc_class_s3       (crc_class_s3),
+    .crc_frame_s3       (crc_frame_s3),
+    .crc_frag_s3        (crc_frag_s3),
+    .crc_verdict_s3     (crc_verdict_s3),
+    .crc_err_s3         (crc_err_s3),
+    .exp_ts_s3          (exp_ts_s3),
+    .asm_obuf_valid     (asm_obuf_valid),
+    .asm_obuf_data      (asm_obuf_data),
+    .asm_obuf_keep      (asm_obuf_keep),
+    .asm_obuf_last      (asm_obuf_last),
+    .asm_obuf_user      (asm_obuf_user)
 );
