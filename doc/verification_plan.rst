@@ -302,3 +302,121 @@ Limits of the checker
   counted once.
 * A ``PRE_EN`` write within 4 cycles of an SMD-S that releases a pending frame
   is not forked. Tests must keep that distance.
+
+Unit testbenches
+================
+
+Two units have testbenches of their own, because their corner cases are hard
+to reach from the line. ``test-crc`` drives mms_crc's inputs directly at strobe
+periods 1 and 4 and compares every released word, keep, end event, verdict and
+length with zlib's ``crc32``, for every data length from 0 to 70 and longer
+random ones, every terminate lane, FCS, mCRC and damaged trailers, preempted
+runs with other classes between fragments, short mPackets and back-to-back
+mPackets. ``test-asm`` drives mms_asm with a fragmenter that splits random
+frames at legal points and a scoreboard with its own copy of the assembly
+rules, plus directed cases for every row of the rule table and every review
+case. Its model was written together with the RTL, so each directed case also
+carries a hand-written expected status.
+
+Bound checkers
+==============
+
+Every unit has a checker module bound to it (``dv/checkers``), with concurrent
+assertions on the words it sends, its handshakes, the output buffers'
+occupancy and the AXI4-Stream rules, and the reassembly invariants. They are
+compiled into every top-level and unit run in both simulators, so a failed
+assertion fails the test.
+
+Formal proofs
+=============
+
+``make formal`` runs seven SymbiYosys jobs on mms_asm, each property also
+written as a concurrent assertion in the bound checker. The harness and its
+input assumptions are described beside it (``dv/formal/README.rst``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 16 14
+
+   * - job
+     - property
+     - engine
+     - depth
+   * - hold
+     - no overflow, at most two held beats, filled in order
+     - abc pdr
+     - unbounded
+   * - close
+     - a frame closes before the next frame's first beat, with one tlast
+     - abc pdr
+     - unbounded
+   * - order
+     - every octet leaves in its position with its value, only after it entered
+     - smtbmc
+     - 22 cycles
+   * - once
+     - a good frame has exactly the octets its fragments brought
+     - smtbmc
+     - 22 cycles
+   * - good
+     - good status only after a final verdict with no forbidding event, within the length limits
+     - smtbmc
+     - 22 cycles
+   * - drain
+     - a frame closed on the input side has its last beat at the port within 4 cycles
+     - smtbmc
+     - 22 cycles
+   * - pending
+     - a pending frame closes within the smaller wait plus the 16-word margin
+     - smtbmc
+     - 32 cycles
+
+The bounded jobs did not converge with abc pdr in 300 s. A frame whose frag
+count wraps past 3 needs about 30 cycles, so it is checked in simulation only.
+
+Coverage
+========
+
+``make coverage`` runs every top-level test and both unit testbenches in
+Verilator and merges line and branch coverage of the RTL. The one exclusion is
+mms_crc's matrix-building function, which runs only at elaboration
+(``dv/coverage/exclusions.txt``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - measure
+     - target
+     - measured (``make coverage``)
+   * - RTL lines
+     - 90%
+     - 290 of 290 (100%)
+   * - RTL branches
+     - 90%
+     - 265 of 268 (98.9%)
+
+The three branches not reached are the clamp of a ``MAX_LEN`` below 4 in
+mms_asm and the length saturation of an mPacket longer than 65,535 octets in
+mms_crc. The report also lists the covergroup bins that were not hit.
+
+Mutation testing
+================
+
+``make mutants`` applies each of the 30 rows of ``dv/mutants/mutants.tsv`` to a
+copy of the RTL and runs the row's test against it. The rows are deliberate
+test bugs, drawn once across the units with ``shuf`` from a fixed random
+source before any run. Of the 30, 29 are killed (three of them by tests added
+for the purpose) and one is waived, because neither APB3 nor the specification
+defines ``prdata`` outside a read transfer. Row 16, a counter slot that can
+never be read, was first proved equivalent with eqy and is now caught by a
+bound assertion on that slot. A row whose line has moved is applied where its
+text now stands, if that text occurs exactly once in the file.
+
+Protocol model
+==============
+
+The fragment protocol was model-checked in Murphi before mms_asm was written
+(``make model``, outside CI). Its counterexamples and the cases it settled are
+directed tests in ``test-top-line-error-frames``, ``test-top-preemption`` and
+``test-top-waits``.

@@ -126,7 +126,12 @@ def apply_fault(tree, row):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index] != row["old"]:
-        return False
+        # Edits above the line move it. A line whose text now stands exactly
+        # once elsewhere in the file is the same line, moved; anything else is gone.
+        places = [number for number, text in enumerate(lines) if text == row["old"]]
+        if len(places) != 1:
+            return False
+        index = places[0]
     lines[index] = row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
