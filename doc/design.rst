@@ -72,7 +72,7 @@ mms_rxin to mms_smd, mms_crc and mms_exp
    * - ``rxin_in_s2``
      - the s2 word belongs to an mPacket
    * - ``rxin_first_s2``
-     - the s2 word is W0
+     - the s2 word is W0 (also to mms_asm, which latches the waits there and holds timed closes until the header is classified)
    * - ``rxin_last_s2``
      - the s2 word is the last word of its mPacket (its own terminate or error in lanes 1 to 3, or s1's lane-0 flag)
    * - ``rxin_bytes_s2[2:0]``
@@ -223,7 +223,12 @@ mms_obuf
 --------
 
 A 32-beat buffer behind mms_ram_1r1w with an output register. The write side
-never stalls. An empty buffer writes straight into the output register.
+never stalls. An empty buffer writes straight into the output register. Any
+other beat waits a cycle in a staging register before the RAM, so the late
+write data of the decision cycle drives two registers only. The wrapper's flop
+array reads combinationally, which a RAM macro would not do, so a deeper buffer
+built from a macro would need one more read stage in front of the output
+register.
 
 mms_regs
 --------
