@@ -424,10 +424,11 @@ module mms_tb;
     // state gives the flops no falling edge, so they only reset at the first clock edge.
     if (reset_checks && edge_no != 0) begin
       if (!rst_n || edge_no <= reset_release_edge + 1) begin
-        if ({m_exp_tvalid, m_pre_tvalid, pready, pslverr, vr_verify_rcvd, vr_respond_rcvd} !== 6'b0)
+        if ({m_exp_tvalid, m_exp_tlast, m_pre_tvalid, m_pre_tlast, pready, pslverr, vr_verify_rcvd,
+             vr_respond_rcvd} !== 8'b0)
           check(0, $sformatf("outputs not low in reset at edge %0d: %b", edge_no,
-                             {m_exp_tvalid, m_pre_tvalid, pready, pslverr, vr_verify_rcvd,
-                              vr_respond_rcvd}));
+                             {m_exp_tvalid, m_exp_tlast, m_pre_tvalid, m_pre_tlast, pready,
+                              pslverr, vr_verify_rcvd, vr_respond_rcvd}));
       end else begin
         if (pready !== 1'b1) check(0, $sformatf("pready low at edge %0d", edge_no));
         if ($isunknown({m_exp_tvalid, m_pre_tvalid, pslverr, vr_verify_rcvd, vr_respond_rcvd}))
@@ -441,6 +442,10 @@ module mms_tb;
   always @(posedge clk)
     if (trace && psel && penable && pready && pwrite)
       $display("apb %0d: write 0x%03x = 0x%08x", edge_no, paddr, pwdata);
+
+  // Edge at which the last register write completed, numbered as the PHY numbers start words
+  longint unsigned write_edge;
+  always @(posedge clk) if (psel && penable && pready === 1'b1 && pwrite) write_edge <= edge_no;
 
   // Cycle watchdog
   always @(posedge clk) begin

@@ -122,6 +122,12 @@
 
     // 64 to 67 octet frames at the minimum gap, every terminate lane
     for (int i = 0; i < 80; i++) send_express(60 + i % 4);
+    // rejects at the minimum gap between express frames, before any frame is pending
+    for (int i = 0; i < 8; i++) begin
+      send(raw(PREAMBLE, (i % 2) ? 8'h33 : smd_s(i), random_octets((i % 2) ? 70 + i : i / 2)));
+      bump((i % 2) ? SMD_ERR : SHORT);
+      send_express(60 + i % 4);
+    end
     for (int i = 0; i < 80; i++) begin
       int sizes[$] = '{60 + i % 4};
       send_preempted(sizes, i % 4);
@@ -234,6 +240,42 @@
       bump(EXP_GOOD);
     end
 
+    // the same cut on a continuation, a verify, a respond and a reject
+    for (int kind = 0; kind < 4; kind++) begin
+      syms_t s;
+      mms_mpacket cut;
+      mms_mpacket frags[$];
+      mms_mpacket next = express(random_octets(70));
+      int received = (kind == 1 || kind == 2) ? 48 : 80;
+      case (kind)
+        0: begin
+          data = random_octets(220);
+          fragment(data, 1, '{100, 120}, frags);
+          send(frags[0], 2);
+          cut = frags[1];
+          expect_frame(1, concat(head(data, 100), head(cut.data, received - 4)), ST_FCS | ST_PHY);
+          bump(PRE_FCS_ERR);
+          bump(PRE_PHY_ERR);
+          bump(FRAG_RX);
+        end
+        1, 2: begin
+          cut = verify_respond(kind == 2);
+          bump((kind == 2) ? RESPOND_BAD : VERIFY_BAD);
+        end
+        default: begin
+          cut = raw(PREAMBLE, 8'h33, random_octets(120));
+          bump(SMD_ERR);
+        end
+      endcase
+      for (int i = 0; i < 8 + received; i++) s.push_back(cut.syms[i]);
+      foreach (next.syms[i]) s.push_back(next.syms[i]);
+      put_syms(s);
+      idle_words(2);
+      expect_frame(0, next.data, ST_GOOD);
+      bump(CODE_ERR);
+      bump(EXP_GOOD);
+    end
+
     // I I S D inside the data: the idle ends it, and the start neither opens nor counts
     data = random_octets(120);
     p = express(data);
@@ -304,6 +346,7 @@
   task automatic test_frame_errors();
     octets_t data;
     mms_mpacket p;
+    int tiny_max[3] = '{0, 1, 3};
     prologue(7, 1522, 0, 24'hFF_FFFF, 64);
 
     // 0 to 8 octets after the header for every class
@@ -440,6 +483,25 @@
         bump(FRAG_RX, frags.size() - 1);
         if (cut < 0 && frags.size() > 1) bump(ASM_OK);
       end
+    end
+    idle_words(release_words());
+
+    // maximums below one beat: both classes are cut at their first beat
+    foreach (tiny_max[m]) begin
+      mms_mpacket frags[$];
+      wait_line_empty();
+      reg_write(A_MAX_LEN, tiny_max[m]);
+      repeat (8) @(posedge clk);
+      data = random_octets(100);
+      send(express(data), 2);
+      expect_frame(0, head(data, 4), ST_OVERSIZE);
+      bump(EXP_OVERSIZE);
+      data = random_octets(200);
+      fragment(data, m, '{100, 100}, frags);
+      foreach (frags[i]) send(frags[i], 2);
+      expect_frame(1, head(data, 4), ST_OVERSIZE);
+      bump(PRE_OVERSIZE);
+      bump(FRAG_RX);
     end
     idle_words(release_words());
 
@@ -872,6 +934,27 @@
     wait_line_empty();
     configure(7, 1522, 0, 24'hFF_FFFF, 400);
 
+    // discarding after an oversize cut: a stray data word and a rejected mPacket change
+    // nothing, and the rest of the frame is dropped
+    reg_write(A_MAX_LEN, 100);
+    repeat (8) @(posedge clk);
+    data = random_octets(400);
+    fragment(data, 1, '{200, 100, 100}, frags);
+    send(frags[0], 2);
+    put_word(32'h1234_5678, 4'h0);
+    idle_words(2);
+    send(raw(PREAMBLE, 8'h33, random_octets(70)), 2);
+    send(frags[1], 2);
+    send(frags[2], 2);
+    expect_frame(1, head(data, 100), ST_OVERSIZE);
+    bump(PRE_OVERSIZE);
+    bump(SMD_ERR);
+    bump(FRAG_RX, 2);
+    wait_line_empty();
+    reg_write(A_MAX_LEN, 1522);
+    repeat (8) @(posedge clk);
+    send_preempted('{100}, 2, 3);
+
     epilogue(release_words());
   endtask
 
@@ -1000,6 +1083,46 @@
     resume_timeout = 300;
     repeat (8) @(posedge clk);
     send_preempted('{150}, 1, 600);
+
+    // An mPacket that ends in its start word still latches the waits. The frame opened
+    // under a resume timeout of 2000 must expire 100 words after that mPacket.
+    wait_line_empty();
+    reg_write(A_RESUME_TIMEOUT, 2000);
+    resume_timeout = 2000;
+    repeat (8) @(posedge clk);
+    data = random_octets(200);
+    fragment(data, 2, '{100, 100}, frags);
+    send(frags[0], 2);
+    wait_line_empty();
+    reg_write(A_RESUME_TIMEOUT, 100);
+    resume_timeout = 100;
+    repeat (8) @(posedge clk);
+    begin
+      int frames_before = u_pre_sink.frames.size();
+      longint unsigned term_edge;
+      longint signed delay;
+      u_phy.start_edges.delete();
+      u_phy.line_q.push_back({2'd1, 4'b0001, {3{PREAMBLE}}, CH_START});
+      put_word({{3{CH_IDLE}}, CH_TERM}, 4'hF);
+      idle_words(400);
+      expect_frame(1, head(data, 100), ST_ASM);
+      bump(SHORT);
+      bump(PRE_TIMEOUT);
+      bump(ASM_ERR);
+      while (u_phy.start_edges.size() == 0) @(posedge clk);
+      term_edge = u_phy.start_edges[0] + period;
+      while (u_pre_sink.frames.size() == frames_before && u_phy.line_q.size() != 0) @(posedge clk);
+      check(u_pre_sink.frames.size() == frames_before + 1,
+            "frame closed by the resume timeout latched at a one-word mPacket");
+      if (u_pre_sink.frames.size() == frames_before + 1) begin
+        delay = longint'(u_pre_sink.frames[frames_before].last_edge) - longint'(term_edge);
+        check(delay >= 84 * period && delay <= 116 * period + 32,
+              $sformatf("resume timeout took effect %0d cycles after the one-word mPacket, expected 100 words of %0d cycles within the margin",
+                        delay, period));
+        $display("%s: resume timeout latched at a one-word mPacket: frame closed %0d cycles after it",
+                 test_name, delay);
+      end
+    end
     epilogue(release_words());
   endtask
 
@@ -1023,6 +1146,12 @@
     send(verify_respond(1, 1, 100), 2);
     bump(VERIFY_BAD, 3);
     bump(RESPOND_BAD, 2);
+    // a respond whose trailer is neither its mCRC nor its FCS
+    p = verify_respond(1);
+    p.trailer ^= 32'h0000_0001;
+    p.build();
+    send(p, 2);
+    bump(RESPOND_BAD);
     // error-tagged verify with a good mCRC
     p = verify_respond(0);
     p.syms[p.syms.size() - 1] = {1'b1, CH_ERROR};
@@ -1195,17 +1324,6 @@
     epilogue(0);
   endtask
 
-  // Both tlast outputs low and known in reset and up to edge r + 1, alongside the
-  // outputs that the reset checks of the testbench cover. Edge 0 is left out for the
-  // same reason as there.
-  always @(posedge clk) begin : tlast_reset_check
-    if (reset_checks && edge_no != 0
-        && (!rst_n || !reset_seen_high || edge_no <= reset_release_edge + 1)
-        && {m_exp_tlast, m_pre_tlast} !== 2'b00)
-      check(0, $sformatf("tlast not low in reset at edge %0d: %b", edge_no,
-                         {m_exp_tlast, m_pre_tlast}));
-  end
-
   // ---------------------------------------------------------------------------
   // Reset in mid-traffic on each class, then a start word and an APB access in the
   // first cycle after the internal reset ends
@@ -1265,6 +1383,56 @@
     check(u_exp_sink.frames.size() == 2, "the express frame cut by reset was dropped");
     check(u_pre_sink.frames.size() == 0, "the preemptable frame cut by reset was dropped");
     epilogue(0);
+
+    // open, pending and discarding, each between mPackets and inside one
+    for (int state_kind = 0; state_kind < 3; state_kind++)
+      for (int mid_mpacket = 0; mid_mpacket < 2; mid_mpacket++) reset_in_assembly(state_kind, mid_mpacket);
+  endtask
+
+  // Reset with the assembly state open (0), pending (1) or discarding (2), between
+  // mPackets or inside one. The continuation sent after it must find idle.
+  task automatic reset_in_assembly(int state_kind, bit mid_mpacket);
+    mms_mpacket frags[$];
+    octets_t data = random_octets(300);
+    check_pre_frames = 1;
+    check_exp_frames = 1;
+    prologue(7, (state_kind == 2) ? 64 : 1522, 0, 24'hFF_FFFF, 400);
+    fragment(data, state_kind, '{100, 100, 100}, frags);
+    // a false final on the SMD-S leaves the frame pending
+    if (state_kind == 1) begin
+      frags[0].trailer ^= MCRC_MASK;
+      frags[0].build();
+    end
+    send(frags[0], 2);
+    wait_line_empty();
+    repeat (20) @(posedge clk);
+    // pending waits through an express frame; open and discarding take the next fragment
+    if (mid_mpacket) begin
+      mms_mpacket p = (state_kind == 1) ? express(random_octets(300)) : frags[1];
+      send(p, 2);
+      wait_inside_last(p, 2, 12);
+    end
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    u_phy.line_q.delete();
+    repeat (rnd_range(1, 6)) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    expected_exp.delete();
+    expected_pre.delete();
+    u_exp_sink.frames.delete();
+    u_pre_sink.frames.delete();
+    foreach (expected_counters[i]) expected_counters[i] = 0;
+
+    configure(7, 1522, 0, 24'hFF_FFFF, 400);
+    send(frags[(state_kind == 1) ? 1 : 2], 4);
+    bump(SMD_ERR);
+    bump(FRAG_RX);
+    send_express(100, 2);
+    send_preempted('{100, 100}, 3, 2);
+    send_express(80, 2);
+    epilogue(release_words());
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1446,6 +1614,125 @@
     bump(PRE_UNCONFIRMED);
     bump(FRAG_RX);
     epilogue(release_words());
+
+    // PRE_EN cleared around the start of a final SMD-C, inside the window and outside it
+    begin
+      int offsets[$] = '{-6, -4, 1, 2, 3, 6, 7, 10};
+      if (period == 1) begin
+        foreach (offsets[i]) pre_en_window_case(offsets[i], i % 4);
+        restart_at_period(10);
+        prologue(7, 1522, 0, 24'hFF_FFFF, 400);
+        offsets = '{-10, -4, 43, 60};
+        for (int offset = 5; offset <= 25; offset++) offsets.push_back(offset);
+      end else begin
+        offsets = '{-4, 4 * period + 3};
+        for (int offset = 1; offset <= 4 * period + 2; offset++) offsets.push_back(offset);
+      end
+      foreach (offsets[i]) pre_en_window_case(offsets[i], i % 4);
+    end
+  endtask
+
+  // Reset, then run on at another strobe period. The period only changes under reset,
+  // because the specification holds it constant while the block runs.
+  task automatic restart_at_period(int new_period);
+    wait_line_empty();
+    repeat (60) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    period = new_period;
+    latency_target = 4 * period + 2;
+    u_phy.period = period;
+    u_phy.phase = rnd_range(0, period - 1);
+    repeat (rnd_range(3, 10)) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // An SMD-S fragment ends non-final, then PRE_EN is cleared by a write that completes
+  // offset cycles after the start word of the final SMD-C is sampled. Either the SMD-C
+  // keeps the old value (accepted, then the pending frame closes unconfirmed) or it takes
+  // the new one (rejected as disabled, and the open frame closes with assembly error).
+  task automatic pre_en_window_case(int offset, int frame_no);
+    mms_mpacket frags[$];
+    octets_t data = random_octets(200);
+    int tail;
+    int frames_before;
+    longint signed start_edge = -1;
+    longint signed seen_offset;
+    bit old_value, new_value;
+    longint old_counters[NUM_COUNTERS];
+    longint new_counters[NUM_COUNTERS];
+    string outcome;
+
+    wait_line_empty();
+    repeat (40) @(posedge clk);
+    reg_write(A_CMD, 1);
+    repeat (8) @(posedge clk);
+    frames_before = u_pre_sink.frames.size();
+    u_phy.start_edges.delete();
+    fragment(data, frame_no, '{100, 100}, frags);
+    send(frags[0], 12);
+    send(frags[1], 4, 1);
+    tail = (frags[1].syms.size() + 3) / 4 + 4;
+
+    // A write called at a falling edge completes two edges later
+    forever begin
+      @(negedge clk);
+      if (start_edge < 0) begin
+        int m = 1;
+        check(u_phy.line_q.size() >= tail, "SMD-C start word still queued when the write is aimed");
+        while ((u_phy.count + m) % period != u_phy.phase) m++;
+        start_edge = longint'(edge_no) + m + (u_phy.line_q.size() - tail) * period;
+      end
+      if (longint'(edge_no) + 2 >= start_edge + offset) break;
+    end
+    set_ctrl(32'h5);
+    while (u_phy.start_edges.size() == 0) @(posedge clk);
+    seen_offset = longint'(write_edge) - longint'(u_phy.start_edges[0]);
+    check(seen_offset == offset,
+          $sformatf("PRE_EN write completed %0d cycles after the SMD-C start word, aimed at %0d",
+                    seen_offset, offset));
+
+    wait_line_empty();
+    repeat (40) @(posedge clk);
+    set_ctrl(32'h7);
+    repeat (8) @(posedge clk);
+    while (!u_pre_sink.idle()) @(posedge clk);
+    repeat (60) @(posedge clk);
+    read_counters();
+
+    foreach (old_counters[i]) begin
+      old_counters[i] = 0;
+      new_counters[i] = 0;
+    end
+    old_counters[FRAG_RX] = 1;
+    old_counters[PRE_UNCONFIRMED] = 1;
+    new_counters[SMD_ERR] = 1;
+    new_counters[ASM_ERR] = 1;
+    old_value = u_pre_sink.frames.size() == frames_before + 1;
+    new_value = old_value;
+    if (old_value) begin
+      mms_frame f = u_pre_sink.frames[frames_before];
+      old_value = f.status == ST_UNCONF && f.data == data;
+      new_value = f.status == ST_ASM && f.data == head(data, 100);
+    end
+    foreach (counters[i]) begin
+      if (counters[i] != old_counters[i]) old_value = 0;
+      if (counters[i] != new_counters[i]) new_value = 0;
+    end
+    outcome = old_value ? "old value" : new_value ? "new value" : "neither";
+    $display("%s: PRE_EN write %0d cycles after the SMD-C start word at strobe period %0d: %s",
+             test_name, seen_offset, period, outcome);
+    check(old_value || new_value,
+          $sformatf("PRE_EN write %0d cycles after the SMD-C start word: outcome is neither the old nor the new value (FRAG_RX %0d, SMD_ERR %0d, ASM_ERR %0d, PRE_UNCONFIRMED %0d)",
+                    seen_offset, counters[FRAG_RX], counters[SMD_ERR], counters[ASM_ERR],
+                    counters[PRE_UNCONFIRMED]));
+    if (seen_offset <= -4)
+      check(new_value, $sformatf("PRE_EN write %0d cycles before the SMD-C start word must apply",
+                                 -seen_offset));
+    if (seen_offset > 4 * period + 2)
+      check(old_value, $sformatf("PRE_EN write %0d cycles after the SMD-C start word must not apply",
+                                 seen_offset));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1455,20 +1742,9 @@
     check_exp_frames = 0;
     clear_sweep(-4);
 
-    // The same sweep at 2.5 Gb/s. The strobe period only changes under reset, because
-    // the specification holds it constant while the block runs.
+    // the same sweep at 2.5 Gb/s
     if (period == 1) begin
-      wait_line_empty();
-      repeat (60) @(posedge clk);
-      @(negedge clk);
-      rst_n = 1'b0;
-      period = 4;
-      latency_target = 4 * period + 2;
-      u_phy.period = period;
-      u_phy.phase = rnd_range(0, period - 1);
-      repeat (rnd_range(3, 10)) @(negedge clk);
-      rst_n = 1'b1;
-      repeat (2) @(posedge clk);
+      restart_at_period(4);
       prologue(7, 1522, 0, 24'hFF_FFFF, 400);
       clear_sweep(-4 * period);
     end
