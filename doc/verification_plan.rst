@@ -137,9 +137,16 @@ mismatches, and every test fails when it is not zero.
 Cover points
 ============
 
-The covergroups sit in the checker and are sampled from the model, so they
-count what the line carried and what the block was expected to do. They use
-plain crosses only, so the simulator and Verilator collect the same bins.
+The covergroups sit in the checker. Most are sampled from the model's logs, so
+they count what the line carried and what the block was expected to do.
+Truncations and whole-frame drops are not events of the model. The checker
+infers them when it matches a frame, and samples ``cg_buffer``, the
+``*_TRUNC`` and ``*_DROP`` bins of ``cg_counter`` and the truncated status bit
+of ``cg_status`` at that point. The covergroups use plain coverpoints and plain
+crosses only, so the simulator and Verilator collect the same bins. Where a
+pair of values cannot occur, the cross is replaced by one coverpoint per value
+of the first item, guarded with ``iff``, and the pair becomes an ignored bin
+there, because Verilator does not take ``binsof``.
 
 .. list-table::
    :header-rows: 1
@@ -153,11 +160,11 @@ plain crosses only, so the simulator and Verilator collect the same bins.
        end lane 0 to 3 and lane-0 start, verdict, error tag, and the crosses of
        class with end lane, verdict and error tag
    * - ``cg_assembly``
-     - assembly state crossed with the event that met it (SMD-S, matching and
-       other SMD-C, final, non-final, bad or error tag, reject, verify or
-       respond, wait expiry, ``PRE_EN`` cleared, line error)
+     - assembly state, event, and for each state the events that met it
+       (SMD-S, matching and other SMD-C, final, non-final, bad or error tag,
+       reject, verify or respond, wait expiry, ``PRE_EN`` cleared, line error)
    * - ``cg_status``
-     - each status bit on each stream
+     - each status bit, and each status bit on each stream
    * - ``cg_counter``
      - an event on each of the 29 counters
    * - ``cg_rate``
@@ -166,6 +173,33 @@ plain crosses only, so the simulator and Verilator collect the same bins.
      - truncation and whole-frame drop on each stream
    * - ``cg_reset``
      - reset in each assembly state, inside and outside an mPacket
+
+A verdict is logged in the state it meets. The verdict of a cut fragment
+therefore counts in discarding, and that of a dropped SMD-C in idle, where the
+interface specification says it is ignored. The bins below are left out of the
+target, each with its reason beside it in the checker, and the coverage report
+lists them with how often they were sampled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - bin
+     - reason
+   * - idle, matching SMD-C
+     - idle holds no frame number or frag count to match
+   * - idle, wait expiry
+     - no wait runs in idle
+   * - idle, ``PRE_EN`` cleared
+     - there is no frame to close
+   * - pending, any verdict
+     - the SMD-S or SMD-C header leaves pending before its own verdict
+   * - reject, any verdict
+     - a rejected mPacket has no CRC run and gets no verdict (the model records
+       it as bad, so rejects are also kept out of the verdict bins)
+   * - express, assembly error or unconfirmed
+     - these status bits belong to the preemptable stream only. The scoreboard
+       still fails a design that sets them on an express frame
 
 Tests
 =====
@@ -378,9 +412,13 @@ Coverage
 ========
 
 ``make coverage`` runs every top-level test and both unit testbenches in
-Verilator and merges line and branch coverage of the RTL. The one exclusion is
-mms_crc's matrix-building function, which runs only at elaboration
-(``dv/coverage/exclusions.txt``).
+Verilator, merges line and branch coverage of the RTL, and counts the
+testbench's cover points (the covergroup bins and the cover properties of the
+bound checkers). The one RTL exclusion is mms_crc's matrix-building function,
+which runs only at elaboration (``dv/coverage/exclusions.txt``). The target
+fails when a run fails, when lines or branches fall below 90%, or when a
+reachable cover-point bin is not hit. An ignored or illegal bin without a
+reason on its line, and an illegal bin that is hit, fail it too.
 
 .. list-table::
    :header-rows: 1
@@ -394,11 +432,13 @@ mms_crc's matrix-building function, which runs only at elaboration
      - 290 of 290 (100%)
    * - RTL branches
      - 90%
-     - 265 of 268 (98.9%)
+     - 266 of 268 (99.3%)
+   * - cover-point bins
+     - every reachable bin
+     - 255 of 255, with 6 bins ignored
 
-The three branches not reached are the clamp of a ``MAX_LEN`` below 4 in
-mms_asm and the length saturation of an mPacket longer than 65,535 octets in
-mms_crc. The report also lists the covergroup bins that were not hit.
+The two branches not reached are the length saturation of an mPacket longer
+than 65,535 octets in mms_crc.
 
 Mutation testing
 ================

@@ -228,27 +228,56 @@ def command_report(options):
 
     print("\nCover points of the testbench")
     groups = OrderedDict()
+    excluded_bins = []
+    status = 0
+    source = {}
     for (kind, *_), point in points.items():
         if kind == "v_covergroup":
-            group = point["h"].rsplit(".", 1)[0]
-            groups.setdefault(group, []).append((point["bin"], point["count"]))
+            group, name = point["h"].rsplit(".", 1)
+            bin_type = point.get("bin_type", "")
+            if bin_type:
+                # An ignored or illegal bin carries its reason as a comment on its own line
+                file_name, line = point.get("f", ""), int(point.get("l", 0))
+                if file_name not in source and os.path.exists(file_name):
+                    source[file_name] = open(file_name).read().split("\n")
+                text = source.get(file_name, [])
+                reason = ""
+                if 0 < line <= len(text) and "//" in text[line - 1]:
+                    reason = text[line - 1].split("//", 1)[1].strip()
+                excluded_bins.append((group, name, bin_type, point["count"], reason))
+                if not reason:
+                    print(f"coverage: {bin_type} bin {group}.{name} has no reason at {file_name}:{line}")
+                    status = 1
+                if bin_type == "illegal" and point["count"]:
+                    print(f"coverage: illegal bin {group}.{name} was hit {point['count']} times")
+                    status = 1
+                continue
+            groups.setdefault(group, []).append((name, point["count"]))
         elif kind == "v_user":
             group = os.path.basename(point.get("f", "")).replace(".sv", "")
             groups.setdefault(group, []).append((point.get("o", ""), point["count"]))
-    all_bins = all_holes = 0
+    reachable = holes_total = 0
     for group, bins in groups.items():
         holes = sorted(name for name, count in bins if count == 0)
-        all_bins += len(bins)
-        all_holes += len(holes)
-        print(f"  {group}: {len(bins) - len(holes)} of {len(bins)} bins hit")
+        reachable += len(bins)
+        holes_total += len(holes)
+        print(f"  {group}: {len(bins) - len(holes)} of {len(bins)} reachable bins hit")
         if holes:
             print(f"    not hit: {', '.join(holes)}")
     if not groups:
         print("  none found in the data")
-    print(f"  {all_bins - all_holes} of {all_bins} bins hit. Bins not hit are listed here and"
-          " do not fail the target.")
+        status = 1
+    print(f"  {reachable - holes_total} of {reachable} reachable bins hit")
 
-    status = 0
+    print("\nBins left out of the cover-point target")
+    for group, name, bin_type, count, reason in excluded_bins:
+        print(f"  {group}.{name} ({bin_type}, sampled {count} times): {reason or 'no reason given'}")
+    if not excluded_bins:
+        print("  none")
+
+    if holes_total:
+        print(f"coverage: {holes_total} reachable cover-point bins not hit")
+        status = 1
     if not total_lines[0] or not total_branches[0]:
         print("\ncoverage: no RTL points in the data")
         status = 1

@@ -1,4 +1,4 @@
-# Line and branch coverage of the RTL, measured in Verilator
+# Line and branch coverage of the RTL and the testbench's cover points, measured in Verilator
 
 COV_DIR := build/coverage
 COV_JOBS ?= $(shell nproc)
@@ -50,7 +50,8 @@ $(COV_ASM): $(COV_DPI) $(COV_SOURCES) $(wildcard dv/unit/asm/*)
 coverage-build: $(COV_TOP) $(COV_CRC) $(COV_ASM)
 
 # Every top-level run listed in dv/tb/rules.mk, and the unit tests with the seeds
-# their own targets use. A failed run or a total below the threshold fails.
+# their own targets use. A failed run, a total below the threshold, or a cover-point
+# bin that is not hit and not left out with a reason fails.
 coverage: coverage-build
 	@rm -rf $(COV_DIR)/data $(COV_DIR)/logs
 	@status=0; \

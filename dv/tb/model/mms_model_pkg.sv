@@ -950,19 +950,24 @@ package mms_model_pkg;
       state = AS_IDLE;
     endfunction
 
+    // The verdict of a fragment, logged in the state it meets, dropped SMD-C mPackets included
+    function void log_verdict(verdict_e verdict, bit error_tag);
+      asm_event_e kind = EV_FINAL;
+      if (error_tag || verdict == V_BAD) kind = EV_BAD_OR_TAG;
+      else if (verdict == V_NONFINAL) kind = EV_NONFINAL;
+      asm_log.push_back('{state, kind});
+    endfunction
+
     function void verdict_effect(int data_len, verdict_e verdict, bit error_tag, bit is_start);
+      log_verdict(verdict, error_tag);
       if (state == AS_DISCARD) begin
         if (error_tag || verdict != V_NONFINAL) state = AS_IDLE;
         return;
       end
       if (state != AS_OPEN) return;
       if (error_tag || verdict == V_BAD) begin
-        asm_log.push_back('{state, EV_BAD_OR_TAG});
         close_frame(((verdict == V_BAD) ? ST_FCS : 8'h00) | (error_tag ? ST_PHY : 8'h00));
-      end else if (verdict == V_NONFINAL) begin
-        asm_log.push_back('{state, EV_NONFINAL});
-      end else begin
-        asm_log.push_back('{state, EV_FINAL});
+      end else if (verdict == V_FINAL) begin
         if (is_start && data_len == 0) close_frame(ST_RUNT);
         else state = AS_PENDING;
       end
@@ -987,6 +992,7 @@ package mms_model_pkg;
         AS_IDLE: begin
           asm_log.push_back('{state, EV_CONT_OTHER});
           count(C_SMD_ERR);
+          log_verdict(verdict, error_tag);
         end
         AS_OPEN: begin
           asm_log.push_back('{state, match ? EV_CONT_MATCH : EV_CONT_OTHER});
@@ -997,11 +1003,13 @@ package mms_model_pkg;
             verdict_effect(data_len, verdict, error_tag, 0);
           end else begin
             close_frame(ST_ASM);
+            log_verdict(verdict, error_tag);
           end
         end
         AS_PENDING: begin
           asm_log.push_back('{state, match ? EV_CONT_MATCH : EV_CONT_OTHER});
           close_frame(ST_ASM);
+          log_verdict(verdict, error_tag);
         end
         AS_DISCARD: begin
           asm_log.push_back('{state, match ? EV_CONT_MATCH : EV_CONT_OTHER});
@@ -1010,6 +1018,7 @@ package mms_model_pkg;
             verdict_effect(data_len, verdict, error_tag, 0);
           end else begin
             state = AS_IDLE;
+            log_verdict(verdict, error_tag);
           end
         end
       endcase

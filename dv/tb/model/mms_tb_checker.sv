@@ -109,14 +109,22 @@ module mms_tb_checker (
       bins frag = {R_FRAG};
     }
     cp_end_lanes: coverpoint cov_end_lanes {bins lanes[] = {[0 : 4]};}
-    cp_verdict: coverpoint cov_verdict {
+    cp_verdict: coverpoint cov_verdict iff (cov_kind != K_REJECT) {
       bins final_fcs = {V_FINAL};
       bins nonfinal = {V_NONFINAL};
       bins bad = {V_BAD};
     }
+    cp_judged_kind: coverpoint cov_kind {
+      bins express = {K_EXPRESS};
+      bins start = {K_START};
+      bins cont = {K_CONT};
+      bins verify = {K_VERIFY};
+      bins respond = {K_RESPOND};
+      ignore_bins reject = {K_REJECT};  // a rejected mPacket has no CRC run, so it gets no verdict
+    }
     cp_error_tag: coverpoint cov_error_tag {bins untagged = {0}; bins error_tagged = {1};}
     x_kind_end: cross cp_kind, cp_end_lanes;
-    x_kind_verdict: cross cp_kind, cp_verdict;
+    x_kind_verdict: cross cp_judged_kind, cp_verdict;
     x_kind_tag: cross cp_kind, cp_error_tag;
   endgroup
 
@@ -140,13 +148,70 @@ module mms_tb_checker (
       bins pre_en = {EV_PRE_EN};
       bins line_error = {EV_LINE_ERROR};
     }
-    x_transition: cross cp_from, cp_event;
+
+    // Transitions, one coverpoint per state, so that impossible pairs can be left out
+    in_idle: coverpoint cov_event iff (cov_from == AS_IDLE) {
+      bins start = {EV_START};
+      bins cont_other = {EV_CONT_OTHER};
+      bins final_fcs = {EV_FINAL};
+      bins nonfinal = {EV_NONFINAL};
+      bins bad_or_tag = {EV_BAD_OR_TAG};
+      bins reject = {EV_REJECT};
+      bins verify_respond = {EV_VR};
+      bins line_error = {EV_LINE_ERROR};
+      ignore_bins cont_match = {EV_CONT_MATCH};  // idle holds no frame number or frag count to match
+      ignore_bins expiry = {EV_EXPIRY};  // no wait runs in idle
+      ignore_bins pre_en = {EV_PRE_EN};  // a cleared PRE_EN has nothing to close in idle
+    }
+    in_open: coverpoint cov_event iff (cov_from == AS_OPEN) {
+      bins start = {EV_START};
+      bins cont_match = {EV_CONT_MATCH};
+      bins cont_other = {EV_CONT_OTHER};
+      bins final_fcs = {EV_FINAL};
+      bins nonfinal = {EV_NONFINAL};
+      bins bad_or_tag = {EV_BAD_OR_TAG};
+      bins reject = {EV_REJECT};
+      bins verify_respond = {EV_VR};
+      bins expiry = {EV_EXPIRY};
+      bins pre_en = {EV_PRE_EN};
+      bins line_error = {EV_LINE_ERROR};
+    }
+    in_pending: coverpoint cov_event iff (cov_from == AS_PENDING) {
+      bins start = {EV_START};
+      bins cont_match = {EV_CONT_MATCH};
+      bins cont_other = {EV_CONT_OTHER};
+      bins reject = {EV_REJECT};
+      bins verify_respond = {EV_VR};
+      bins expiry = {EV_EXPIRY};
+      bins pre_en = {EV_PRE_EN};
+      bins line_error = {EV_LINE_ERROR};
+      ignore_bins verdict = {EV_FINAL, EV_NONFINAL, EV_BAD_OR_TAG};  // an SMD-S or SMD-C header leaves pending before its verdict
+    }
+    in_discard: coverpoint cov_event iff (cov_from == AS_DISCARD) {
+      bins start = {EV_START};
+      bins cont_match = {EV_CONT_MATCH};
+      bins cont_other = {EV_CONT_OTHER};
+      bins final_fcs = {EV_FINAL};
+      bins nonfinal = {EV_NONFINAL};
+      bins bad_or_tag = {EV_BAD_OR_TAG};
+      bins reject = {EV_REJECT};
+      bins verify_respond = {EV_VR};
+      bins expiry = {EV_EXPIRY};
+      bins pre_en = {EV_PRE_EN};
+      bins line_error = {EV_LINE_ERROR};
+    }
   endgroup
 
   covergroup cg_status;
     cp_stream: coverpoint cov_stream {bins stream[] = {[0 : 1]};}
     cp_bit: coverpoint cov_status_bit {bins status_bit[] = {[0 : 7]};}
-    x_stream_bit: cross cp_stream, cp_bit;
+    express_bit: coverpoint cov_status_bit iff (cov_stream == S_EXP) {
+      bins status_bit[] = {[0 : 5]};
+      ignore_bins preemptable_only = {6, 7};  // assembly error and unconfirmed exist on the preemptable stream only
+    }
+    preemptable_bit: coverpoint cov_status_bit iff (cov_stream == S_PRE) {
+      bins status_bit[] = {[0 : 7]};
+    }
   endgroup
 
   covergroup cg_counter;
@@ -575,9 +640,26 @@ module mms_tb_checker (
     return t;
   endfunction
 
+  function automatic int buffer_counter(int s, bit dropped);
+    if (s == S_EXP) return dropped ? C_EXP_DROP : C_EXP_TRUNC;
+    return dropped ? C_PRE_DROP : C_PRE_TRUNC;
+  endfunction
+
   function automatic void count_buffer_event(mms_ref_model h, int s, bit dropped);
-    if (s == S_EXP) h.counter[dropped ? C_EXP_DROP : C_EXP_TRUNC]++;
-    else h.counter[dropped ? C_PRE_DROP : C_PRE_TRUNC]++;
+    h.counter[buffer_counter(s, dropped)]++;
+  endfunction
+
+  // Buffer events are inferred here rather than logged by the model, so they are sampled here
+  function automatic void cover_buffer_event(int s, bit dropped);
+    cov_stream = s;
+    cov_buffer_event = dropped;
+    cov_buffer.sample();
+    cov_counter = buffer_counter(s, dropped);
+    cov_counters.sample();
+    if (!dropped) begin
+      cov_status_bit = 5;
+      cov_status.sample();
+    end
   endfunction
 
   function automatic void match_stream(int s);
@@ -603,7 +685,11 @@ module mms_tb_checker (
       if (any_wait) break;
 
       if (any_match) begin
-        foreach (hyp[i]) keep.push_back(result[i] == M_MATCH);
+        int first = -1;
+        foreach (hyp[i]) begin
+          keep.push_back(result[i] == M_MATCH);
+          if (first < 0 && result[i] == M_MATCH) first = i;
+        end
         if (hyp.size() > 1) ambiguous_frames++;
         frames_dropped[s] += drops[0];
         if (truncs[0]) frames_truncated[s]++;
@@ -613,16 +699,12 @@ module mms_tb_checker (
           for (int k = 0; k < drops[i]; k++) begin
             void'(hyp[i].expected[s].pop_front());
             count_buffer_event(hyp[i], s, 1);
-            cov_stream = s;
-            cov_buffer_event = 1;
-            if (i == 0) cov_buffer.sample();
+            if (i == first) cover_buffer_event(s, 1);
           end
           void'(hyp[i].expected[s].pop_front());
           if (truncs[i]) begin
             count_buffer_event(hyp[i], s, 0);
-            cov_stream = s;
-            cov_buffer_event = 0;
-            if (i == 0) cov_buffer.sample();
+            if (i == first) cover_buffer_event(s, 0);
           end
         end
         keep_only(keep);
@@ -638,11 +720,13 @@ module mms_tb_checker (
   // Expected frames the stream never delivered: dropped whole if the buffer could have been full
   function automatic void check_overdue(int s);
     bit keep[$];
+    int drops[$];
     bit any_ok = 0;
     bit any_due = 0;
     if (observed[s].size() > 0 || collecting[s] != null || idle_run[s] < QUIET_CYCLES) return;
     foreach (hyp[i]) begin
       bit ok = 1;
+      int dropped = 0;
       while (hyp[i].expected[s].size() > 0 &&
              hyp[i].expected[s][0].close_cycle <= cycle - QUIET_CYCLES) begin
         any_due = 1;
@@ -652,14 +736,23 @@ module mms_tb_checker (
         end
         void'(hyp[i].expected[s].pop_front());
         count_buffer_event(hyp[i], s, 1);
+        dropped++;
         if (i == 0) frames_dropped[s]++;
       end
       keep.push_back(ok);
+      drops.push_back(dropped);
       any_ok |= ok;
     end
     if (!any_due) return;
-    if (any_ok) keep_only(keep);
-    else begin
+    if (any_ok) begin
+      // coverage from the first copy that survives
+      foreach (keep[i])
+        if (keep[i]) begin
+          repeat (drops[i]) cover_buffer_event(s, 1);
+          break;
+        end
+      keep_only(keep);
+    end else begin
       fail($sformatf("%s frame never delivered: %s", stream_name[s],
                      hyp[0].expected[s][0].describe()));
       foreach (hyp[i]) if (hyp[i].expected[s].size() > 0) void'(hyp[i].expected[s].pop_front());
