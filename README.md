@@ -73,6 +73,7 @@ listed in `tools/README.rst`.
 | back-to-back minimum frames and fragments at minimum gap, tready high | every frame, one beat per word | 118 express and 140 preemptable frames at each rate, all good, no truncation or drop | `make test` (`test-top-throughput-*`) |
 | error campaign | every burst of 32 bits or less detected | 20,000 fragments, 2,050 of 2,050 frames damaged by bursts of 1 to 32 bits detected, 476 of 476 longer, no undetected pattern | `make test` (`test-top-campaign`) |
 | line and branch coverage of the RTL | 90% | 290 of 290 lines, 266 of 268 branches | `make coverage` |
+| test plan cover points | every reachable bin | 255 of 255, with 6 bins the specification rules out ignored, each with its reason | `make coverage` |
 | mutants | every row killed or proved equivalent, at most two waived | 29 of 30 killed, 1 waived | `make mutants` |
 | formal proofs on mms_asm | all pass | 7 of 7 (2 unbounded, 5 bounded at 22 or 32 cycles) | `make formal` |
 | synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +67.3 ps, 29,433 cells, 4,770 um2 | `make synth` |
@@ -98,12 +99,8 @@ listed in `tools/README.rst`.
 - Five of the seven formal properties are bounded (22 and 32 cycles). A frame
   whose frag count wraps past 3 needs about 30 cycles, so it is checked in
   simulation only.
-- 23 of the checker's 261 cover-point bins are not hit. Two are illegal by the
-  specification (express with assembly error or unconfirmed status), and the
-  others are transitions the reference model never logs (verdicts outside the
-  open state, an SMD-C matching in idle, expiries in idle) or buffer events the
-  checker counts without sampling the covergroup. The report of
-  `make coverage` lists them.
+- Two branches of mms_crc, the length saturation of an mPacket longer than
+  65,535 octets, are not reached by any test.
 - The mutation draw pooled the units, so mms_exp has no row. Its faults are
   covered by the express tests only.
 - mms_asm's own testbench has a model written together with the RTL, so it is
