@@ -356,9 +356,9 @@ A *line error* is an accepted word outside any mPacket that holds anything but
 idle characters and a start in lane 0: a data octet, an error, terminate or
 sequence character, a start in lane 1, 2 or 3, or any word ignored after an
 alignment error. The word whose lane-0 character ends an mPacket belongs to
-that ending and is not a line error. A line error is what a continuation leaves on the line when its start
-character is damaged, so a pending frame must not be released after one. While
-``CTRL.RX_EN`` is 0 there are no line errors.
+that ending and is not a line error. A line error is what a continuation leaves
+on the line when its start character is damaged, so a pending frame must not be
+released after one. While ``CTRL.RX_EN`` is 0 there are no line errors.
 
 *Released* means the frame closes with good status, or with runt if its length
 (all data octets + 4) is below 64. A frame reaches pending only through a final
@@ -377,8 +377,8 @@ Waits
 
 Two registers bound how long the assembly state waits for the line. Their
 values are latched at every mPacket start, so a change made on a quiet line
-applies from the next mPacket on. Both are
-counted by one *wait counter* in accepted words. The counter restarts at 0 when
+applies from the next mPacket on. Both are counted by one *wait counter* in
+accepted words. The counter restarts at 0 when
 a non-express mPacket (any class but express) ends, and it does not advance
 from the word after such an mPacket's W1 until that mPacket ends. Express
 mPackets do not affect it.
