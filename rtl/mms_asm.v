@@ -60,94 +60,106 @@ module mms_asm (
   `include "mms_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [1:0] ASM_IDLE = 2'd0;
-  localparam [1:0] ASM_OPEN = 2'd1;
-  localparam [1:0] ASM_PENDING = 2'd2;
-  localparam [1:0] ASM_DISCARD = 2'd3;
+  localparam integer ASM_STATE_W = 2;
+  localparam [ASM_STATE_W-1:0] ASM_IDLE = 2'd0;
+  localparam [ASM_STATE_W-1:0] ASM_OPEN = 2'd1;
+  localparam [ASM_STATE_W-1:0] ASM_PENDING = 2'd2;
+  localparam [ASM_STATE_W-1:0] ASM_DISCARD = 2'd3;
 
-  localparam [STATUS_W-1:0] STATUS_GOOD = 8'h01 << ST_GOOD;
-  localparam [STATUS_W-1:0] STATUS_RUNT = 8'h01 << ST_RUNT;
-  localparam [STATUS_W-1:0] STATUS_ASM_ERR = 8'h01 << ST_ASM_ERR;
-  localparam [STATUS_W-1:0] STATUS_UNCONFIRMED = 8'h01 << ST_UNCONFIRMED;
+  localparam [STATUS_W-1:0] STATUS_NONE = {STATUS_W{1'b0}};
+  localparam [STATUS_W-1:0] STATUS_ONE = {{(STATUS_W - 1) {1'b0}}, 1'b1};
+  localparam [STATUS_W-1:0] STATUS_GOOD = STATUS_ONE << ST_GOOD;
+  localparam [STATUS_W-1:0] STATUS_RUNT = STATUS_ONE << ST_RUNT;
+  localparam [STATUS_W-1:0] STATUS_ASM_ERR = STATUS_ONE << ST_ASM_ERR;
+  localparam [STATUS_W-1:0] STATUS_UNCONFIRMED = STATUS_ONE << ST_UNCONFIRMED;
   localparam [WAIT_W-1:0] WAIT_MAX = {WAIT_W{1'b1}};
 
+  // The FCS is not counted against the room of a frame
+  localparam integer FCS_LEN = 4;
+  localparam [MAX_LEN_W-1:0] FCS_ROOM = FCS_LEN[MAX_LEN_W-1:0];
+
+  // Counter events held over to the next cycle
+  localparam integer EVENT_COUNT_W = 2;
+  localparam [EVENT_COUNT_W-1:0] EVENT_NONE = {EVENT_COUNT_W{1'b0}};
+  localparam [EVENT_COUNT_W-1:0] EVENT_ONE = {{(EVENT_COUNT_W - 1) {1'b0}}, 1'b1};
+
   // Input register
-  reg                 in_step_s4;
-  reg                 in_hdr_s4;
-  reg [  CLASS_W-1:0] in_hdr_class_s4;
-  reg                 in_word_s4;
-  reg                 in_end_s4;
-  reg                 in_first_s4;
-  reg [   DATA_W-1:0] in_data_s4;
-  reg [  BYTES_W-1:0] in_bytes_s4;
-  reg [  CLASS_W-1:0] in_class_s4;
-  reg [  FRAME_W-1:0] in_frame_s4;
-  reg [   FRAG_W-1:0] in_frag_s4;
-  reg [VERDICT_W-1:0] in_verdict_s4;
-  reg                 in_err_s4;
-  reg [     TS_W-1:0] in_ts_s4;
-  reg                 pre_en_s4;
-  reg                 line_err_s3;
-  reg                 in_line_err_s4;
-  reg                 in_sof_s4;
+  reg                 asm_step_s4;
+  reg                 asm_hdr_s4;
+  reg [  CLASS_W-1:0] asm_hdr_class_s4;
+  reg                 asm_word_s4;
+  reg                 asm_end_s4;
+  reg                 asm_first_s4;
+  reg [   DATA_W-1:0] asm_data_s4;
+  reg [  BYTES_W-1:0] asm_bytes_s4;
+  reg [  CLASS_W-1:0] asm_class_s4;
+  reg [  FRAME_W-1:0] asm_frame_s4;
+  reg [   FRAG_W-1:0] asm_frag_s4;
+  reg [VERDICT_W-1:0] asm_verdict_s4;
+  reg                 asm_err_s4;
+  reg [     TS_W-1:0] asm_ts_s4;
+  reg                 asm_pre_en_s4;
+  reg                 asm_line_err_s3;
+  reg                 asm_line_err_s4;
+  reg                 asm_sof_s4;
 
   // Configuration latched at every mPacket start
-  reg [MAX_LEN_W-1:0] hdr_room_s4;
-  reg [   WAIT_W-1:0] confirm_wait_s4;
-  reg [   WAIT_W-1:0] resume_timeout_s4;
-  reg                 confirm_first_s4;
+  reg [MAX_LEN_W-1:0] asm_room_s4;
+  reg [   WAIT_W-1:0] asm_confirm_wait_s4;
+  reg [   WAIT_W-1:0] asm_resume_timeout_s4;
+  reg                 asm_confirm_first_s4;
 
-  reg [  BYTES_W-1:0] keep_bytes;
+  reg [  BYTES_W-1:0] asm_keep_bytes_s3;
   always @(*) begin
     case (crc_keep_s3)
-      4'hF: keep_bytes = 3'd4;
-      4'h7: keep_bytes = 3'd3;
-      4'h3: keep_bytes = 3'd2;
-      default: keep_bytes = 3'd1;
+      4'hF: asm_keep_bytes_s3 = 3'd4;
+      4'h7: asm_keep_bytes_s3 = 3'd3;
+      4'h3: asm_keep_bytes_s3 = 3'd2;
+      default: asm_keep_bytes_s3 = 3'd1;
     endcase
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_step_s4 <= 1'b0;
-      in_hdr_s4 <= 1'b0;
-      in_hdr_class_s4 <= CLASS_EXPRESS;
-      in_word_s4 <= 1'b0;
-      in_end_s4 <= 1'b0;
-      in_first_s4 <= 1'b0;
-      in_data_s4 <= {DATA_W{1'b0}};
-      in_bytes_s4 <= 3'd0;
-      in_class_s4 <= CLASS_EXPRESS;
-      in_frame_s4 <= {FRAME_W{1'b0}};
-      in_frag_s4 <= {FRAG_W{1'b0}};
-      in_verdict_s4 <= VERDICT_BAD;
-      in_err_s4 <= 1'b0;
-      in_ts_s4 <= {TS_W{1'b0}};
-      pre_en_s4 <= 1'b0;
-      line_err_s3 <= 1'b0;
-      in_line_err_s4 <= 1'b0;
-      in_sof_s4 <= 1'b0;
+      asm_step_s4 <= 1'b0;
+      asm_hdr_s4 <= 1'b0;
+      asm_hdr_class_s4 <= CLASS_EXPRESS;
+      asm_word_s4 <= 1'b0;
+      asm_end_s4 <= 1'b0;
+      asm_first_s4 <= 1'b0;
+      asm_data_s4 <= {DATA_W{1'b0}};
+      asm_bytes_s4 <= {BYTES_W{1'b0}};
+      asm_class_s4 <= CLASS_EXPRESS;
+      asm_frame_s4 <= {FRAME_W{1'b0}};
+      asm_frag_s4 <= {FRAG_W{1'b0}};
+      asm_verdict_s4 <= VERDICT_BAD;
+      asm_err_s4 <= 1'b0;
+      asm_ts_s4 <= {TS_W{1'b0}};
+      asm_pre_en_s4 <= 1'b0;
+      asm_line_err_s3 <= 1'b0;
+      asm_line_err_s4 <= 1'b0;
+      asm_sof_s4 <= 1'b0;
     end else begin
-      in_step_s4 <= rxin_step;
-      in_hdr_s4 <= rxin_step && smd_hdr_s3;
-      in_hdr_class_s4 <= smd_class_s3;
-      in_word_s4 <= rxin_step && crc_word_s3;
-      in_end_s4 <= rxin_step && crc_end_s3;
-      in_first_s4 <= crc_first_s3;
-      in_data_s4 <= crc_data_s3;
-      in_bytes_s4 <= keep_bytes;
-      in_class_s4 <= crc_class_s3;
-      in_frame_s4 <= crc_frame_s3;
-      in_frag_s4 <= crc_frag_s3;
-      in_verdict_s4 <= crc_verdict_s3;
-      in_err_s4 <= crc_err_s3;
-      in_ts_s4 <= exp_ts_s3;
-      pre_en_s4 <= regs_pre_en;
+      asm_step_s4 <= rxin_step;
+      asm_hdr_s4 <= rxin_step && smd_hdr_s3;
+      asm_hdr_class_s4 <= smd_class_s3;
+      asm_word_s4 <= rxin_step && crc_word_s3;
+      asm_end_s4 <= rxin_step && crc_end_s3;
+      asm_first_s4 <= crc_first_s3;
+      asm_data_s4 <= crc_data_s3;
+      asm_bytes_s4 <= asm_keep_bytes_s3;
+      asm_class_s4 <= crc_class_s3;
+      asm_frame_s4 <= crc_frame_s3;
+      asm_frag_s4 <= crc_frag_s3;
+      asm_verdict_s4 <= crc_verdict_s3;
+      asm_err_s4 <= crc_err_s3;
+      asm_ts_s4 <= exp_ts_s3;
+      asm_pre_en_s4 <= regs_pre_en;
       // The line-error flag moves to s3 so that it meets the end events in
       // line order. A word outside any mPacket never shares a step with an end event.
-      if (rxin_step) line_err_s3 <= rxin_line_err_s2;
-      in_line_err_s4 <= rxin_step && line_err_s3;
-      in_sof_s4 <= rxin_step && rxin_first_s2;
+      if (rxin_step) asm_line_err_s3 <= rxin_line_err_s2;
+      asm_line_err_s4 <= rxin_step && asm_line_err_s3;
+      asm_sof_s4 <= rxin_step && rxin_first_s2;
     end
   end
 
@@ -155,21 +167,21 @@ module mms_asm (
   // W0 and never reaches its header still takes the new values.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hdr_room_s4 <= MAX_LEN_RESET - 14'd4;
+      asm_room_s4 <= MAX_LEN_RESET - FCS_ROOM;
     end else if (rxin_step && smd_hdr_s3) begin
-      hdr_room_s4 <= (regs_max_len < 14'd4) ? {MAX_LEN_W{1'b0}} : regs_max_len - 14'd4;
+      asm_room_s4 <= (regs_max_len < FCS_ROOM) ? {MAX_LEN_W{1'b0}} : regs_max_len - FCS_ROOM;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      confirm_wait_s4   <= CONFIRM_WAIT_RESET;
-      resume_timeout_s4 <= RESUME_TIMEOUT_RESET;
-      confirm_first_s4  <= 1'b0;
+      asm_confirm_wait_s4   <= CONFIRM_WAIT_RESET;
+      asm_resume_timeout_s4 <= RESUME_TIMEOUT_RESET;
+      asm_confirm_first_s4  <= 1'b0;
     end else if (rxin_step && rxin_first_s2) begin
-      confirm_wait_s4   <= regs_confirm_wait;
-      resume_timeout_s4 <= regs_resume_timeout;
-      confirm_first_s4  <= regs_confirm_wait < regs_resume_timeout;
+      asm_confirm_wait_s4   <= regs_confirm_wait;
+      asm_resume_timeout_s4 <= regs_resume_timeout;
+      asm_confirm_first_s4  <= regs_confirm_wait < regs_resume_timeout;
     end
   end
 
@@ -179,37 +191,37 @@ module mms_asm (
   reg asm_busy_s4;
   reg asm_unclassified_s4;
   reg [WAIT_W-1:0] asm_wait_count_s4;
-  reg confirm_hit_s4;
-  reg resume_hit_s4;
+  reg asm_confirm_hit_s4;
+  reg asm_resume_hit_s4;
 
-  wire hdr_hold = in_hdr_s4 && (in_hdr_class_s4 != CLASS_EXPRESS);
-  wire asm_wait_restart_s4 = in_end_s4 && (in_class_s4 != CLASS_EXPRESS);
-  wire wait_advance = in_step_s4 && !asm_busy_s4 && (asm_wait_count_s4 != WAIT_MAX);
-  wire [WAIT_W-1:0] wait_count_next = asm_wait_restart_s4 ? {WAIT_W{1'b0}} :
-      (wait_advance ? asm_wait_count_s4 + 1'b1 : asm_wait_count_s4);
+  wire asm_header_hold_s4 = asm_hdr_s4 && (asm_hdr_class_s4 != CLASS_EXPRESS);
+  wire asm_wait_restart_s4 = asm_end_s4 && (asm_class_s4 != CLASS_EXPRESS);
+  wire asm_wait_advance_s4 = asm_step_s4 && !asm_busy_s4 && (asm_wait_count_s4 != WAIT_MAX);
+  wire [WAIT_W-1:0] asm_wait_count_next_s4 = asm_wait_restart_s4 ? {WAIT_W{1'b0}} :
+      (asm_wait_advance_s4 ? asm_wait_count_s4 + 1'b1 : asm_wait_count_s4);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       asm_busy_s4 <= 1'b0;
       asm_unclassified_s4 <= 1'b0;
       asm_wait_count_s4 <= {WAIT_W{1'b0}};
-      confirm_hit_s4 <= 1'b0;
-      resume_hit_s4 <= 1'b0;
+      asm_confirm_hit_s4 <= 1'b0;
+      asm_resume_hit_s4 <= 1'b0;
     end else begin
-      asm_busy_s4 <= !asm_wait_restart_s4 && (asm_busy_s4 || hdr_hold);
-      asm_unclassified_s4 <= in_sof_s4 || (asm_unclassified_s4 && !in_hdr_s4 && !in_end_s4);
-      asm_wait_count_s4 <= wait_count_next;
-      confirm_hit_s4 <= !asm_wait_restart_s4 && (asm_wait_count_s4 >= confirm_wait_s4);
-      resume_hit_s4 <= !asm_wait_restart_s4 && (asm_wait_count_s4 >= resume_timeout_s4);
+      asm_busy_s4 <= !asm_wait_restart_s4 && (asm_busy_s4 || asm_header_hold_s4);
+      asm_unclassified_s4 <= asm_sof_s4 || (asm_unclassified_s4 && !asm_hdr_s4 && !asm_end_s4);
+      asm_wait_count_s4 <= asm_wait_count_next_s4;
+      asm_confirm_hit_s4 <= !asm_wait_restart_s4 && (asm_wait_count_s4 >= asm_confirm_wait_s4);
+      asm_resume_hit_s4 <= !asm_wait_restart_s4 && (asm_wait_count_s4 >= asm_resume_timeout_s4);
     end
   end
 
   // Assembly state
-  reg [1:0] asm_state_s4;
-  reg [FRAME_W-1:0] frame_x_s4;
-  reg [FRAG_W-1:0] frag_f_s4;
-  reg had_cont_s4;
-  reg track_s4;
+  reg [ASM_STATE_W-1:0] asm_state_s4;
+  reg [FRAME_W-1:0] asm_open_frame_s4;
+  reg [FRAG_W-1:0] asm_next_frag_s4;
+  reg asm_had_continuation_s4;
+  reg asm_track_s4;
 
   wire pack_cut_s4;
   wire pack_cut_old_s4;
@@ -222,104 +234,105 @@ module mms_asm (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Start of a fragment
-  wire fragment = (in_class_s4 == CLASS_START) || (in_class_s4 == CLASS_CONT);
-  wire is_start = in_class_s4 == CLASS_START;
-  wire start_evt = fragment && ((in_word_s4 && in_first_s4) || (in_end_s4 && !in_word_s4));
-  wire match = (in_frame_s4 == frame_x_s4) && (in_frag_s4 == frag_f_s4);
-  wire in_idle = asm_state_s4 == ASM_IDLE;
-  wire in_open = asm_state_s4 == ASM_OPEN;
-  wire in_pending = asm_state_s4 == ASM_PENDING;
-  wire in_discard = asm_state_s4 == ASM_DISCARD;
+  wire asm_fragment_s4 = (asm_class_s4 == CLASS_START) || (asm_class_s4 == CLASS_CONT);
+  wire asm_is_start_s4 = asm_class_s4 == CLASS_START;
+  wire asm_start_event_s4 = asm_fragment_s4 && ((asm_word_s4 && asm_first_s4) || (asm_end_s4 && !asm_word_s4));
+  wire asm_match_s4 = (asm_frame_s4 == asm_open_frame_s4) && (asm_frag_s4 == asm_next_frag_s4);
+  wire asm_in_idle_s4 = asm_state_s4 == ASM_IDLE;
+  wire asm_in_open_s4 = asm_state_s4 == ASM_OPEN;
+  wire asm_in_pending_s4 = asm_state_s4 == ASM_PENDING;
+  wire asm_in_discard_s4 = asm_state_s4 == ASM_DISCARD;
 
-  wire start_close = start_evt && (in_pending || (in_open && (is_start || !match)));
-  wire start_release = start_evt && is_start && in_pending;
-  wire start_accept = start_evt && (is_start || ((in_open || in_discard) && match));
-  wire track_now = start_evt ? start_accept : track_s4;
+  wire asm_start_close_s4 = asm_start_event_s4 && (asm_in_pending_s4 || (asm_in_open_s4 && (asm_is_start_s4 || !asm_match_s4)));
+  wire asm_start_release_s4 = asm_start_event_s4 && asm_is_start_s4 && asm_in_pending_s4;
+  wire asm_start_accept_s4 = asm_start_event_s4 && (asm_is_start_s4 || ((asm_in_open_s4 || asm_in_discard_s4) && asm_match_s4));
+  wire asm_track_now_s4 = asm_start_event_s4 ? asm_start_accept_s4 : asm_track_s4;
 
-  reg [1:0] state_after_start;
+  reg [ASM_STATE_W-1:0] asm_state_after_start_s4;
   always @(*) begin
-    state_after_start = asm_state_s4;
-    if (start_evt) begin
-      if (is_start) state_after_start = ASM_OPEN;
-      else if (!(in_open || in_discard) || !match) state_after_start = ASM_IDLE;
+    asm_state_after_start_s4 = asm_state_s4;
+    if (asm_start_event_s4) begin
+      if (asm_is_start_s4) asm_state_after_start_s4 = ASM_OPEN;
+      else if (!(asm_in_open_s4 || asm_in_discard_s4) || !asm_match_s4)
+        asm_state_after_start_s4 = ASM_IDLE;
     end
   end
 
   // Words and verdict of the fragment
-  wire tracked_open = fragment && track_now && (state_after_start == ASM_OPEN);
-  wire tracked_discard = fragment && track_now && (state_after_start == ASM_DISCARD);
-  wire end_bad = in_err_s4 || (in_verdict_s4 == VERDICT_BAD);
-  wire end_final = !end_bad && (in_verdict_s4 == VERDICT_FINAL);
-  wire zero_start = start_evt && is_start && !in_word_s4;
-  wire pack_append_s4 = in_word_s4 && tracked_open;
-  wire pack_final_s4 = in_end_s4 && tracked_open && end_final && !zero_start;
-  wire pack_end_close_s4 = in_end_s4 && tracked_open && (end_bad || (end_final && zero_start));
+  wire asm_tracked_open_s4 = asm_fragment_s4 && asm_track_now_s4 && (asm_state_after_start_s4 == ASM_OPEN);
+  wire asm_tracked_discard_s4 = asm_fragment_s4 && asm_track_now_s4 && (asm_state_after_start_s4 == ASM_DISCARD);
+  wire asm_end_bad_s4 = asm_err_s4 || (asm_verdict_s4 == VERDICT_BAD);
+  wire asm_end_final_s4 = !asm_end_bad_s4 && (asm_verdict_s4 == VERDICT_FINAL);
+  wire asm_zero_start_s4 = asm_start_event_s4 && asm_is_start_s4 && !asm_word_s4;
+  wire pack_append_s4 = asm_word_s4 && asm_tracked_open_s4;
+  wire pack_final_s4 = asm_end_s4 && asm_tracked_open_s4 && asm_end_final_s4 && !asm_zero_start_s4;
+  wire pack_end_close_s4 = asm_end_s4 && asm_tracked_open_s4 && (asm_end_bad_s4 || (asm_end_final_s4 && asm_zero_start_s4));
   reg [STATUS_W-1:0] pack_end_status_s4;
   always @(*) begin
     pack_end_status_s4 = {STATUS_W{1'b0}};
-    pack_end_status_s4[ST_FCS_ERR] = in_verdict_s4 == VERDICT_BAD;
-    pack_end_status_s4[ST_PHY_ERR] = in_err_s4;
-    pack_end_status_s4[ST_RUNT] = end_final && zero_start;
+    pack_end_status_s4[ST_FCS_ERR] = asm_verdict_s4 == VERDICT_BAD;
+    pack_end_status_s4[ST_PHY_ERR] = asm_err_s4;
+    pack_end_status_s4[ST_RUNT] = asm_end_final_s4 && asm_zero_start_s4;
   end
 
   // Rejects and line errors close a pending frame
-  wire reject_close = in_pending &&
-      ((in_end_s4 && (in_class_s4 == CLASS_REJECT)) || in_line_err_s4);
+  wire asm_reject_close_s4 = asm_in_pending_s4 &&
+      ((asm_end_s4 && (asm_class_s4 == CLASS_REJECT)) || asm_line_err_s4);
 
   // Waits and the enable act only between non-express mPackets. From a start
   // word until its header is classified the mPacket may be a continuation, so
   // nothing is timed out then either.
-  wire timed_ok = !asm_busy_s4 && !hdr_hold && !asm_unclassified_s4 && !in_sof_s4 &&
-      !asm_wait_restart_s4 && !start_evt && !in_line_err_s4;
-  wire timed_timeout = timed_ok && pre_en_s4 && in_open && resume_hit_s4;
-  wire timed_unconfirmed = timed_ok && in_pending &&
-      (!pre_en_s4 || (confirm_first_s4 && confirm_hit_s4));
-  wire timed_release = timed_ok && pre_en_s4 && in_pending && !confirm_first_s4 && resume_hit_s4;
-  wire timed_idle = timed_ok && in_discard && (!pre_en_s4 || resume_hit_s4);
-  wire timed_abort = timed_ok && in_open && (!pre_en_s4 || resume_hit_s4);
+  wire asm_timed_ok_s4 = !asm_busy_s4 && !asm_header_hold_s4 && !asm_unclassified_s4 && !asm_sof_s4 &&
+      !asm_wait_restart_s4 && !asm_start_event_s4 && !asm_line_err_s4;
+  wire asm_timed_timeout_s4 = asm_timed_ok_s4 && asm_pre_en_s4 && asm_in_open_s4 && asm_resume_hit_s4;
+  wire asm_timed_unconfirmed_s4 = asm_timed_ok_s4 && asm_in_pending_s4 &&
+      (!asm_pre_en_s4 || (asm_confirm_first_s4 && asm_confirm_hit_s4));
+  wire asm_timed_release_s4 = asm_timed_ok_s4 && asm_pre_en_s4 && asm_in_pending_s4 && !asm_confirm_first_s4 && asm_resume_hit_s4;
+  wire asm_timed_idle_s4 = asm_timed_ok_s4 && asm_in_discard_s4 && (!asm_pre_en_s4 || asm_resume_hit_s4);
+  wire asm_timed_abort_s4 = asm_timed_ok_s4 && asm_in_open_s4 && (!asm_pre_en_s4 || asm_resume_hit_s4);
 
-  wire release_now = start_release || timed_release;
-  wire [STATUS_W-1:0] release_status = pack_short_s4 ? STATUS_RUNT : STATUS_GOOD;
-  wire [STATUS_W-1:0] unconfirmed_status = STATUS_UNCONFIRMED | (pack_short_s4 ? STATUS_RUNT : 8'd0);
+  wire asm_release_s4 = asm_start_release_s4 || asm_timed_release_s4;
+  wire [STATUS_W-1:0] asm_release_status_s4 = pack_short_s4 ? STATUS_RUNT : STATUS_GOOD;
+  wire [STATUS_W-1:0] asm_unconfirmed_status_s4 = STATUS_UNCONFIRMED | (pack_short_s4 ? STATUS_RUNT : STATUS_NONE);
 
-  wire pack_close_s4 = start_close || reject_close || timed_abort || timed_unconfirmed || timed_release;
-  wire [STATUS_W-1:0] pack_close_status_s4 = release_now ? release_status :
-      (timed_unconfirmed ? unconfirmed_status : STATUS_ASM_ERR);
-  wire pack_open_s4 = start_evt && is_start;
+  wire pack_close_s4 = asm_start_close_s4 || asm_reject_close_s4 || asm_timed_abort_s4 || asm_timed_unconfirmed_s4 || asm_timed_release_s4;
+  wire [STATUS_W-1:0] pack_close_status_s4 = asm_release_s4 ? asm_release_status_s4 :
+      (asm_timed_unconfirmed_s4 ? asm_unconfirmed_status_s4 : STATUS_ASM_ERR);
+  wire pack_open_s4 = asm_start_event_s4 && asm_is_start_s4;
 
   // Next state
-  reg [1:0] state_next;
+  reg [ASM_STATE_W-1:0] asm_state_next_s4;
   always @(*) begin
-    state_next = state_after_start;
+    asm_state_next_s4 = asm_state_after_start_s4;
     if (pack_cut_s4) begin
-      state_next = (in_end_s4 && (end_bad || end_final)) ? ASM_IDLE : ASM_DISCARD;
-    end else if (in_end_s4 && tracked_open) begin
-      if (end_bad || (end_final && zero_start)) state_next = ASM_IDLE;
-      else if (end_final) state_next = ASM_PENDING;
-    end else if (in_end_s4 && tracked_discard) begin
-      if (end_bad || end_final) state_next = ASM_IDLE;
+      asm_state_next_s4 = (asm_end_s4 && (asm_end_bad_s4 || asm_end_final_s4)) ? ASM_IDLE : ASM_DISCARD;
+    end else if (asm_end_s4 && asm_tracked_open_s4) begin
+      if (asm_end_bad_s4 || (asm_end_final_s4 && asm_zero_start_s4)) asm_state_next_s4 = ASM_IDLE;
+      else if (asm_end_final_s4) asm_state_next_s4 = ASM_PENDING;
+    end else if (asm_end_s4 && asm_tracked_discard_s4) begin
+      if (asm_end_bad_s4 || asm_end_final_s4) asm_state_next_s4 = ASM_IDLE;
     end
-    if (reject_close || timed_abort || timed_unconfirmed || timed_release || timed_idle)
-      state_next = ASM_IDLE;
+    if (asm_reject_close_s4 || asm_timed_abort_s4 || asm_timed_unconfirmed_s4 || asm_timed_release_s4 || asm_timed_idle_s4)
+      asm_state_next_s4 = ASM_IDLE;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       asm_state_s4 <= ASM_IDLE;
-      frame_x_s4 <= {FRAME_W{1'b0}};
-      frag_f_s4 <= {FRAG_W{1'b0}};
-      had_cont_s4 <= 1'b0;
-      track_s4 <= 1'b0;
+      asm_open_frame_s4 <= {FRAME_W{1'b0}};
+      asm_next_frag_s4 <= {FRAG_W{1'b0}};
+      asm_had_continuation_s4 <= 1'b0;
+      asm_track_s4 <= 1'b0;
     end else begin
-      asm_state_s4 <= state_next;
-      track_s4 <= track_now && !in_end_s4;
+      asm_state_s4 <= asm_state_next_s4;
+      asm_track_s4 <= asm_track_now_s4 && !asm_end_s4;
       if (pack_open_s4) begin
-        frame_x_s4  <= in_frame_s4;
-        frag_f_s4   <= {FRAG_W{1'b0}};
-        had_cont_s4 <= 1'b0;
-      end else if (start_accept) begin
-        frag_f_s4   <= frag_f_s4 + 1'b1;
-        had_cont_s4 <= 1'b1;
+        asm_open_frame_s4 <= asm_frame_s4;
+        asm_next_frag_s4 <= {FRAG_W{1'b0}};
+        asm_had_continuation_s4 <= 1'b0;
+      end else if (asm_start_accept_s4) begin
+        asm_next_frag_s4 <= asm_next_frag_s4 + 1'b1;
+        asm_had_continuation_s4 <= 1'b1;
       end
     end
   end
@@ -331,11 +344,11 @@ module mms_asm (
       .pack_close_s4       (pack_close_s4),
       .pack_close_status_s4(pack_close_status_s4),
       .pack_open_s4        (pack_open_s4),
-      .pack_open_ts_s4     (in_ts_s4),
-      .pack_open_room_s4   (hdr_room_s4),
+      .pack_open_ts_s4     (asm_ts_s4),
+      .pack_open_room_s4   (asm_room_s4),
       .pack_append_s4      (pack_append_s4),
-      .pack_data_s4        (in_data_s4),
-      .pack_bytes_s4       (in_bytes_s4),
+      .pack_data_s4        (asm_data_s4),
+      .pack_bytes_s4       (asm_bytes_s4),
       .pack_final_s4       (pack_final_s4),
       .pack_end_close_s4   (pack_end_close_s4),
       .pack_end_status_s4  (pack_end_status_s4),
@@ -355,20 +368,23 @@ module mms_asm (
   // Counter events. A close of the frame in hand and the end of a zero-data
   // SMD-S can both be runts in one cycle, and two cuts can meet when the
   // maximum is below 8, so those two counters queue a second event.
-  wire close_counts = pack_close_s4 && !pack_cut_old_s4;
-  wire end_counts = pack_end_close_s4 && !pack_cut_s4;
-  wire [STATUS_W-1:0] close_status = close_counts ? pack_close_status_s4 : 8'd0;
-  wire [STATUS_W-1:0] end_status = end_counts ? pack_end_status_s4 : 8'd0;
+  wire asm_close_counts_s4 = pack_close_s4 && !pack_cut_old_s4;
+  wire asm_end_counts_s4 = pack_end_close_s4 && !pack_cut_s4;
+  wire [STATUS_W-1:0] asm_close_status_s4 = asm_close_counts_s4 ? pack_close_status_s4 : STATUS_NONE;
+  wire [STATUS_W-1:0] asm_end_status_s4 = asm_end_counts_s4 ? pack_end_status_s4 : STATUS_NONE;
 
-  wire runt_close = close_status[ST_RUNT];
-  wire runt_end = end_status[ST_RUNT];
-  wire oversize_close = pack_close_s4 && pack_cut_old_s4;
-  wire oversize_cut = pack_cut_s4;
+  wire asm_runt_close_s4 = asm_close_status_s4[ST_RUNT];
+  wire asm_runt_end_s4 = asm_end_status_s4[ST_RUNT];
+  wire asm_oversize_close_s4 = pack_close_s4 && pack_cut_old_s4;
+  wire asm_oversize_cut_s4 = pack_cut_s4;
 
-  reg [1:0] runt_queue_s4;
-  reg [1:0] oversize_queue_s4;
-  wire [1:0] runt_total = runt_queue_s4 + {1'b0, runt_close} + {1'b0, runt_end};
-  wire [1:0] oversize_total = oversize_queue_s4 + {1'b0, oversize_close} + {1'b0, oversize_cut};
+  reg [EVENT_COUNT_W-1:0] asm_runt_queue_s4;
+  reg [EVENT_COUNT_W-1:0] asm_oversize_queue_s4;
+  wire [EVENT_COUNT_W-1:0] asm_runt_total_s4 = asm_runt_queue_s4 + {{(EVENT_COUNT_W - 1) {1'b0}}, asm_runt_close_s4} +
+      {{(EVENT_COUNT_W - 1) {1'b0}}, asm_runt_end_s4};
+  wire [EVENT_COUNT_W-1:0] asm_oversize_total_s4 = asm_oversize_queue_s4 +
+      {{(EVENT_COUNT_W - 1) {1'b0}}, asm_oversize_close_s4} +
+      {{(EVENT_COUNT_W - 1) {1'b0}}, asm_oversize_cut_s4};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,22 +399,23 @@ module mms_asm (
       asm_cnt_asm_err <= 1'b0;
       asm_cnt_asm_ok <= 1'b0;
       asm_cnt_frag_rx <= 1'b0;
-      runt_queue_s4 <= 2'd0;
-      oversize_queue_s4 <= 2'd0;
+      asm_runt_queue_s4 <= EVENT_NONE;
+      asm_oversize_queue_s4 <= EVENT_NONE;
     end else begin
-      asm_cnt_good <= close_status[ST_GOOD];
-      asm_cnt_fcs_err <= end_status[ST_FCS_ERR];
-      asm_cnt_runt <= runt_total != 2'd0;
-      asm_cnt_oversize <= oversize_total != 2'd0;
-      asm_cnt_phy_err <= end_status[ST_PHY_ERR];
-      asm_cnt_unconfirmed <= close_status[ST_UNCONFIRMED];
-      asm_cnt_timeout <= timed_timeout;
-      asm_cnt_smd_err <= start_evt && !is_start && in_idle;
-      asm_cnt_asm_err <= close_status[ST_ASM_ERR];
-      asm_cnt_asm_ok <= close_status[ST_GOOD] && had_cont_s4;
-      asm_cnt_frag_rx <= start_evt && !is_start;
-      runt_queue_s4 <= (runt_total != 2'd0) ? runt_total - 2'd1 : 2'd0;
-      oversize_queue_s4 <= (oversize_total != 2'd0) ? oversize_total - 2'd1 : 2'd0;
+      asm_cnt_good <= asm_close_status_s4[ST_GOOD];
+      asm_cnt_fcs_err <= asm_end_status_s4[ST_FCS_ERR];
+      asm_cnt_runt <= asm_runt_total_s4 != EVENT_NONE;
+      asm_cnt_oversize <= asm_oversize_total_s4 != EVENT_NONE;
+      asm_cnt_phy_err <= asm_end_status_s4[ST_PHY_ERR];
+      asm_cnt_unconfirmed <= asm_close_status_s4[ST_UNCONFIRMED];
+      asm_cnt_timeout <= asm_timed_timeout_s4;
+      asm_cnt_smd_err <= asm_start_event_s4 && !asm_is_start_s4 && asm_in_idle_s4;
+      asm_cnt_asm_err <= asm_close_status_s4[ST_ASM_ERR];
+      asm_cnt_asm_ok <= asm_close_status_s4[ST_GOOD] && asm_had_continuation_s4;
+      asm_cnt_frag_rx <= asm_start_event_s4 && !asm_is_start_s4;
+      asm_runt_queue_s4 <= (asm_runt_total_s4 != EVENT_NONE) ? asm_runt_total_s4 - EVENT_ONE : EVENT_NONE;
+      asm_oversize_queue_s4 <= (asm_oversize_total_s4 != EVENT_NONE) ? asm_oversize_total_s4 - EVENT_ONE :
+          EVENT_NONE;
     end
   end
 

@@ -41,29 +41,35 @@ module mms_asm_pack (
   /* verilator lint_on UNUSEDPARAM */
 
   // Beat item layout
-  localparam integer IT_VALID = 0;
-  localparam integer IT_HELD = 1;
-  localparam integer IT_LAST = 2;
-  localparam integer IT_KEEP = 3;
-  localparam integer IT_STATUS = IT_KEEP + KEEP_W;
-  localparam integer IT_DATA = IT_STATUS + STATUS_W;
-  localparam integer IT_TS = IT_DATA + DATA_W;
-  localparam integer ITEM_W = IT_TS + TS_W;
+  localparam integer ITEM_VALID = 0;
+  localparam integer ITEM_HELD = 1;
+  localparam integer ITEM_LAST = 2;
+  localparam integer ITEM_KEEP = 3;
+  localparam integer ITEM_STATUS = ITEM_KEEP + KEEP_W;
+  localparam integer ITEM_DATA = ITEM_STATUS + STATUS_W;
+  localparam integer ITEM_TS = ITEM_DATA + DATA_W;
+  localparam integer ITEM_W = ITEM_TS + TS_W;
 
-  localparam integer LEFT_W = MAX_LEN_W - 2;
-  localparam integer RES_W = 24;
-  localparam integer WIN_W = 56;
-  localparam integer MIN_DATA_LEN = C99_MIN_FRAME_LEN - 4;
-  localparam [STATUS_W-1:0] STATUS_OVERSIZE = 8'h01 << ST_OVERSIZE;
+  // Octets, residue and realignment window
+  localparam integer OCTET_W = DATA_W / KEEP_W;
+  localparam integer OFFSET_W = $clog2(KEEP_W);
+  localparam integer RESIDUE_W = DATA_W - OCTET_W;
+  localparam integer WINDOW_W = DATA_W + RESIDUE_W;
+  localparam integer LEFT_W = MAX_LEN_W - OFFSET_W;
+
+  localparam integer FCS_LEN = 4;
+  localparam integer MIN_DATA_LEN = C99_MIN_FRAME_LEN - FCS_LEN;
+  localparam [STATUS_W-1:0] STATUS_ONE = {{(STATUS_W - 1) {1'b0}}, 1'b1};
+  localparam [STATUS_W-1:0] STATUS_OVERSIZE = STATUS_ONE << ST_OVERSIZE;
 
   function [KEEP_W-1:0] keep_of;
-    input [2:0] count;
+    input [BYTES_W-1:0] count;
     begin
       case (count)
         3'd1: keep_of = 4'h1;
         3'd2: keep_of = 4'h3;
         3'd3: keep_of = 4'h7;
-        default: keep_of = 4'hF;
+        default: keep_of = {KEEP_W{1'b1}};
       endcase
     end
   endfunction
@@ -84,107 +90,138 @@ module mms_asm_pack (
   // Hold and frame context
   reg [ITEM_W-1:0] hold0_s4;
   reg [ITEM_W-1:0] hold1_s4;
-  reg [RES_W-1:0] res_data_s4;
-  reg [1:0] res_count_s4;
-  reg tail_s4;
-  reg [TS_W-1:0] ts_s4;
+  reg [RESIDUE_W-1:0] pack_residue_data_s4;
+  reg [OFFSET_W-1:0] pack_residue_count_s4;
+  reg pack_tail_s4;
+  reg [TS_W-1:0] pack_ts_s4;
   // Room before the maximum: left full beats, then allow octets
-  reg [LEFT_W-1:0] left_s4;
-  reg [1:0] allow_s4;
-  reg [LEN_W-1:0] octets_s4;
+  reg [LEFT_W-1:0] pack_left_s4;
+  reg [OFFSET_W-1:0] pack_allow_s4;
+  reg [LEN_W-1:0] pack_octets_s4;
 
-  wire hold0_valid = hold0_s4[IT_VALID];
-  wire hold1_valid = hold1_s4[IT_VALID];
+  wire pack_hold0_valid_s4 = hold0_s4[ITEM_VALID];
+  wire pack_hold1_valid_s4 = hold1_s4[ITEM_VALID];
 
   // Close of the frame in hand
-  wire old_res = pack_close_s4 && (res_count_s4 != 2'd0);
-  wire left_zero = left_s4 == {LEFT_W{1'b0}};
-  wire left_one = left_s4 == {{(LEFT_W - 1) {1'b0}}, 1'b1};
-  wire [LEFT_W-1:0] left_less = left_s4 - 1'b1;
-  wire old_cut = old_res && left_zero && (res_count_s4 > allow_s4);
+  wire pack_old_residue_s4 = pack_close_s4 && (pack_residue_count_s4 != {OFFSET_W{1'b0}});
+  wire pack_left_zero_s4 = pack_left_s4 == {LEFT_W{1'b0}};
+  wire pack_left_one_s4 = pack_left_s4 == {{(LEFT_W - 1) {1'b0}}, 1'b1};
+  wire [LEFT_W-1:0] pack_left_less_s4 = pack_left_s4 - 1'b1;
+  wire pack_old_cut_s4 = pack_old_residue_s4 && pack_left_zero_s4 &&
+      (pack_residue_count_s4 > pack_allow_s4);
 
   // Room of a new frame, the maximum minus the FCS
-  wire [MAX_LEN_W-1:0] open_room = pack_open_room_s4;
-  wire [LEFT_W-1:0] open_left = open_room[MAX_LEN_W-1:2];
-  wire open_zero = open_left == {LEFT_W{1'b0}};
-  wire open_one = open_left == {{(LEFT_W - 1) {1'b0}}, 1'b1};
-  wire [LEFT_W-1:0] open_less = open_left - 1'b1;
-  wire [STATUS_W-1:0] old_status = old_cut ? STATUS_OVERSIZE : pack_close_status_s4;
-  wire [ITEM_W-1:0] item_old = make_item(
-      old_res, 1'b0, 1'b1, keep_of({1'b0, res_count_s4}), old_status, {8'd0, res_data_s4}, ts_s4
+  wire [LEFT_W-1:0] pack_open_left_s4 = pack_open_room_s4[MAX_LEN_W-1:OFFSET_W];
+  wire pack_open_zero_s4 = pack_open_left_s4 == {LEFT_W{1'b0}};
+  wire pack_open_one_s4 = pack_open_left_s4 == {{(LEFT_W - 1) {1'b0}}, 1'b1};
+  wire [LEFT_W-1:0] pack_open_less_s4 = pack_open_left_s4 - 1'b1;
+  wire [STATUS_W-1:0] pack_old_status_s4 = pack_old_cut_s4 ? STATUS_OVERSIZE : pack_close_status_s4;
+  wire [ITEM_W-1:0] pack_old_item_s4 = make_item(
+      pack_old_residue_s4,
+      1'b0,
+      1'b1,
+      keep_of(
+          {1'b0, pack_residue_count_s4}
+      ),
+      pack_old_status_s4,
+      {
+        {OCTET_W{1'b0}}, pack_residue_data_s4
+      },
+      pack_ts_s4
   );
 
   // Context after close and open
-  wire ctx_tail = !pack_close_s4 && tail_s4;
-  wire [1:0] ctx_res_count = (pack_close_s4 || pack_open_s4) ? 2'd0 : res_count_s4;
-  wire [RES_W-1:0] ctx_res_data = res_data_s4;
-  wire [TS_W-1:0] ctx_ts = pack_open_s4 ? pack_open_ts_s4 : ts_s4;
-  wire [LEFT_W-1:0] ctx_left = pack_open_s4 ? open_left : left_s4;
-  wire [LEFT_W-1:0] ctx_less = pack_open_s4 ? open_less : left_less;
-  wire ctx_zero = pack_open_s4 ? open_zero : left_zero;
-  wire ctx_one = pack_open_s4 ? open_one : left_one;
-  wire [1:0] ctx_allow = pack_open_s4 ? open_room[1:0] : allow_s4;
-  wire [LEN_W-1:0] ctx_octets = pack_open_s4 ? {LEN_W{1'b0}} : octets_s4;
+  wire pack_context_tail_s4 = !pack_close_s4 && pack_tail_s4;
+  wire [OFFSET_W-1:0] pack_context_residue_count_s4 =
+      (pack_close_s4 || pack_open_s4) ? {OFFSET_W{1'b0}} : pack_residue_count_s4;
+  wire [RESIDUE_W-1:0] pack_context_residue_data_s4 = pack_residue_data_s4;
+  wire [TS_W-1:0] pack_context_ts_s4 = pack_open_s4 ? pack_open_ts_s4 : pack_ts_s4;
+  wire [LEFT_W-1:0] pack_context_left_s4 = pack_open_s4 ? pack_open_left_s4 : pack_left_s4;
+  wire [LEFT_W-1:0] pack_context_less_s4 = pack_open_s4 ? pack_open_less_s4 : pack_left_less_s4;
+  wire pack_context_zero_s4 = pack_open_s4 ? pack_open_zero_s4 : pack_left_zero_s4;
+  wire pack_context_one_s4 = pack_open_s4 ? pack_open_one_s4 : pack_left_one_s4;
+  wire [OFFSET_W-1:0] pack_context_allow_s4 =
+      pack_open_s4 ? pack_open_room_s4[OFFSET_W-1:0] : pack_allow_s4;
+  wire [LEN_W-1:0] pack_context_octets_s4 = pack_open_s4 ? {LEN_W{1'b0}} : pack_octets_s4;
 
   // Realign the word behind the residual octets
-  reg [WIN_W-1:0] window;
+  reg [WINDOW_W-1:0] pack_window_s4;
   always @(*) begin
-    window = {WIN_W{1'b0}};
-    case (ctx_res_count)
-      2'd0: window = {24'd0, pack_data_s4};
-      2'd1: window = {16'd0, pack_data_s4, ctx_res_data[7:0]};
-      2'd2: window = {8'd0, pack_data_s4, ctx_res_data[15:0]};
-      default: window = {pack_data_s4, ctx_res_data[23:0]};
+    pack_window_s4 = {WINDOW_W{1'b0}};
+    case (pack_context_residue_count_s4)
+      2'd0: pack_window_s4 = {{RESIDUE_W{1'b0}}, pack_data_s4};
+      2'd1:
+      pack_window_s4 = {
+        {(RESIDUE_W - OCTET_W) {1'b0}}, pack_data_s4, pack_context_residue_data_s4[OCTET_W-1:0]
+      };
+      2'd2:
+      pack_window_s4 = {
+        {(RESIDUE_W - 2 * OCTET_W) {1'b0}},
+        pack_data_s4,
+        pack_context_residue_data_s4[2*OCTET_W-1:0]
+      };
+      default: pack_window_s4 = {pack_data_s4, pack_context_residue_data_s4[RESIDUE_W-1:0]};
     endcase
   end
 
-  wire [2:0] add_bytes = pack_append_s4 ? pack_bytes_s4 : 3'd0;
-  wire [2:0] total = {1'b0, ctx_res_count} + add_bytes;
-  wire word_beat = total[2];
-  wire [1:0] rem_count = total[1:0];
-  wire [RES_W-1:0] rem_data = word_beat ? window[55:32] :
-      (pack_append_s4 ? window[23:0] : ctx_res_data);
+  wire [BYTES_W-1:0] pack_add_bytes_s4 = pack_append_s4 ? pack_bytes_s4 : {BYTES_W{1'b0}};
+  wire [BYTES_W-1:0] pack_total_bytes_s4 = {1'b0, pack_context_residue_count_s4} + pack_add_bytes_s4;
+  wire pack_word_beat_s4 = pack_total_bytes_s4[BYTES_W-1];
+  wire [OFFSET_W-1:0] pack_remainder_count_s4 = pack_total_bytes_s4[OFFSET_W-1:0];
+  wire [RESIDUE_W-1:0] pack_remainder_data_s4 = pack_word_beat_s4 ?
+      pack_window_s4[WINDOW_W-1:DATA_W] :
+      (pack_append_s4 ? pack_window_s4[RESIDUE_W-1:0] : pack_context_residue_data_s4);
 
   // Cut at the maximum on the word beat
-  wire word_cut = word_beat && ctx_zero;
-  wire after_zero = word_beat ? ctx_one : ctx_zero;
+  wire pack_word_cut_s4 = pack_word_beat_s4 && pack_context_zero_s4;
+  wire pack_after_zero_s4 = pack_word_beat_s4 ? pack_context_one_s4 : pack_context_zero_s4;
 
   // End of fragment
-  wire final_eff = pack_final_s4 && !word_cut;
-  wire close_eff = pack_end_close_s4 && !word_cut;
-  wire flush_beat = (final_eff || close_eff) && (rem_count != 2'd0);
-  wire flush_cut = flush_beat && after_zero && (rem_count > ctx_allow);
-  wire flush_last = flush_cut || close_eff;
-  wire [STATUS_W-1:0] flush_status = flush_cut ? STATUS_OVERSIZE :
-      (close_eff ? pack_end_status_s4 : {STATUS_W{1'b0}});
+  wire pack_final_effective_s4 = pack_final_s4 && !pack_word_cut_s4;
+  wire pack_close_effective_s4 = pack_end_close_s4 && !pack_word_cut_s4;
+  wire pack_flush_beat_s4 = (pack_final_effective_s4 || pack_close_effective_s4) &&
+      (pack_remainder_count_s4 != {OFFSET_W{1'b0}});
+  wire pack_flush_cut_s4 = pack_flush_beat_s4 && pack_after_zero_s4 &&
+      (pack_remainder_count_s4 > pack_context_allow_s4);
+  wire pack_flush_last_s4 = pack_flush_cut_s4 || pack_close_effective_s4;
+  wire [STATUS_W-1:0] pack_flush_status_s4 = pack_flush_cut_s4 ? STATUS_OVERSIZE :
+      (pack_close_effective_s4 ? pack_end_status_s4 : {STATUS_W{1'b0}});
 
-  wire word_last = word_cut || (close_eff && !flush_beat);
-  wire [STATUS_W-1:0] word_status = word_cut ? STATUS_OVERSIZE :
-      (word_last ? pack_end_status_s4 : {STATUS_W{1'b0}});
-  wire word_held = !word_last && !flush_beat;
-  wire flush_held = !flush_last;
+  wire pack_word_last_s4 = pack_word_cut_s4 || (pack_close_effective_s4 && !pack_flush_beat_s4);
+  wire [STATUS_W-1:0] pack_word_status_s4 = pack_word_cut_s4 ? STATUS_OVERSIZE :
+      (pack_word_last_s4 ? pack_end_status_s4 : {STATUS_W{1'b0}});
+  wire pack_word_held_s4 = !pack_word_last_s4 && !pack_flush_beat_s4;
+  wire pack_flush_held_s4 = !pack_flush_last_s4;
 
-  wire [ITEM_W-1:0] item_word = make_item(
-      word_beat, word_held, word_last, 4'hF, word_status, window[31:0], ctx_ts
+  wire [ITEM_W-1:0] pack_word_item_s4 = make_item(
+      pack_word_beat_s4,
+      pack_word_held_s4,
+      pack_word_last_s4,
+      {KEEP_W{1'b1}},
+      pack_word_status_s4,
+      pack_window_s4[DATA_W-1:0],
+      pack_context_ts_s4
   );
-  wire [ITEM_W-1:0] item_flush = make_item(
-      flush_beat,
-      flush_held,
-      flush_last,
+  wire [ITEM_W-1:0] pack_flush_item_s4 = make_item(
+      pack_flush_beat_s4,
+      pack_flush_held_s4,
+      pack_flush_last_s4,
       keep_of(
-          {1'b0, rem_count}
+          {1'b0, pack_remainder_count_s4}
       ),
-      flush_status,
+      pack_flush_status_s4,
       {
-        8'd0, rem_data
+        {OCTET_W{1'b0}}, pack_remainder_data_s4
       },
-      ctx_ts
+      pack_context_ts_s4
   );
 
   // Patch the held tail in the hold
-  wire tail_unhold = tail_s4 && (pack_close_s4 ? 1'b1 : (word_beat || flush_beat || close_eff));
-  wire tail_close = tail_s4 && (pack_close_s4 ? !old_res : (close_eff && !word_beat && !flush_beat));
-  wire [STATUS_W-1:0] tail_status = pack_close_s4 ? pack_close_status_s4 : pack_end_status_s4;
+  wire pack_tail_unhold_s4 = pack_tail_s4 && (pack_close_s4 ? 1'b1 :
+      (pack_word_beat_s4 || pack_flush_beat_s4 || pack_close_effective_s4));
+  wire pack_tail_close_s4 = pack_tail_s4 && (pack_close_s4 ? !pack_old_residue_s4 :
+      (pack_close_effective_s4 && !pack_word_beat_s4 && !pack_flush_beat_s4));
+  wire [STATUS_W-1:0] pack_tail_status_s4 = pack_close_s4 ? pack_close_status_s4 : pack_end_status_s4;
 
   function [ITEM_W-1:0] patch_tail;
     input [ITEM_W-1:0] item;
@@ -194,94 +231,102 @@ module mms_asm_pack (
     reg [ITEM_W-1:0] result;
     begin
       result = item;
-      if (unhold) result[IT_HELD] = 1'b0;
+      if (unhold) result[ITEM_HELD] = 1'b0;
       if (close) begin
-        result[IT_LAST] = 1'b1;
-        result[IT_STATUS+:STATUS_W] = status;
+        result[ITEM_LAST] = 1'b1;
+        result[ITEM_STATUS+:STATUS_W] = status;
       end
       patch_tail = result;
     end
   endfunction
 
   // The tail is always the newest entry of the hold
-  wire [ITEM_W-1:0] hold0_patched = patch_tail(
-      hold0_s4, tail_unhold && !hold1_valid, tail_close && !hold1_valid, tail_status
+  wire [ITEM_W-1:0] pack_hold0_patched_s4 = patch_tail(
+      hold0_s4,
+      pack_tail_unhold_s4 && !pack_hold1_valid_s4,
+      pack_tail_close_s4 && !pack_hold1_valid_s4,
+      pack_tail_status_s4
   );
-  wire [ITEM_W-1:0] hold1_patched = patch_tail(
-      hold1_s4, tail_unhold && hold1_valid, tail_close && hold1_valid, tail_status
+  wire [ITEM_W-1:0] pack_hold1_patched_s4 = patch_tail(
+      hold1_s4,
+      pack_tail_unhold_s4 && pack_hold1_valid_s4,
+      pack_tail_close_s4 && pack_hold1_valid_s4,
+      pack_tail_status_s4
   );
 
   // New beats in order
-  reg [ITEM_W-1:0] new0;
-  reg [ITEM_W-1:0] new1;
+  reg [ITEM_W-1:0] pack_new_first_s4;
+  reg [ITEM_W-1:0] pack_new_second_s4;
   always @(*) begin
-    if (old_res) begin
-      new0 = item_old;
-      new1 = word_beat ? item_word : item_flush;
-    end else if (word_beat) begin
-      new0 = item_word;
-      new1 = item_flush;
+    if (pack_old_residue_s4) begin
+      pack_new_first_s4  = pack_old_item_s4;
+      pack_new_second_s4 = pack_word_beat_s4 ? pack_word_item_s4 : pack_flush_item_s4;
+    end else if (pack_word_beat_s4) begin
+      pack_new_first_s4  = pack_word_item_s4;
+      pack_new_second_s4 = pack_flush_item_s4;
     end else begin
-      new0 = item_flush;
-      new1 = {ITEM_W{1'b0}};
+      pack_new_first_s4  = pack_flush_item_s4;
+      pack_new_second_s4 = {ITEM_W{1'b0}};
     end
   end
-  wire              extra_new = old_res && word_beat && flush_beat;
+  wire pack_new_extra_s4 = pack_old_residue_s4 && pack_word_beat_s4 && pack_flush_beat_s4;
 
   // Queue of hold plus new beats
-  reg  [ITEM_W-1:0] list0;
-  reg  [ITEM_W-1:0] list1;
-  reg  [ITEM_W-1:0] list2;
-  reg               list3_valid;
+  reg [ITEM_W-1:0] pack_queue0_s4;
+  reg [ITEM_W-1:0] pack_queue1_s4;
+  reg [ITEM_W-1:0] pack_queue2_s4;
+  reg pack_queue3_valid_s4;
   always @(*) begin
-    list3_valid = 1'b0;
-    if (hold1_valid) begin
-      list0 = hold0_patched;
-      list1 = hold1_patched;
-      list2 = new0;
-      list3_valid = new1[IT_VALID];
-    end else if (hold0_valid) begin
-      list0 = hold0_patched;
-      list1 = new0;
-      list2 = new1;
+    pack_queue3_valid_s4 = 1'b0;
+    if (pack_hold1_valid_s4) begin
+      pack_queue0_s4 = pack_hold0_patched_s4;
+      pack_queue1_s4 = pack_hold1_patched_s4;
+      pack_queue2_s4 = pack_new_first_s4;
+      pack_queue3_valid_s4 = pack_new_second_s4[ITEM_VALID];
+    end else if (pack_hold0_valid_s4) begin
+      pack_queue0_s4 = pack_hold0_patched_s4;
+      pack_queue1_s4 = pack_new_first_s4;
+      pack_queue2_s4 = pack_new_second_s4;
     end else begin
-      list0 = new0;
-      list1 = new1;
-      list2 = {ITEM_W{1'b0}};
+      pack_queue0_s4 = pack_new_first_s4;
+      pack_queue1_s4 = pack_new_second_s4;
+      pack_queue2_s4 = {ITEM_W{1'b0}};
     end
   end
 
-  wire pop = list0[IT_VALID] && !list0[IT_HELD];
+  wire pack_pop_s4 = pack_queue0_s4[ITEM_VALID] && !pack_queue0_s4[ITEM_HELD];
 
   // Frame context update
-  wire closed_now = (pack_close_s4 && !pack_open_s4) || word_cut || flush_cut || close_eff;
-  wire tail_next = !closed_now &&
-      ((word_beat && word_held) || (flush_beat && flush_held) ||
-       (ctx_tail && !word_beat && !flush_beat));
-  wire [1:0] res_next = (closed_now || final_eff) ? 2'd0 : rem_count;
-  wire [LEFT_W-1:0] left_next = word_beat ? ctx_less : ctx_left;
+  wire pack_closed_s4 = (pack_close_s4 && !pack_open_s4) || pack_word_cut_s4 || pack_flush_cut_s4 ||
+      pack_close_effective_s4;
+  wire pack_tail_next_s4 = !pack_closed_s4 &&
+      ((pack_word_beat_s4 && pack_word_held_s4) || (pack_flush_beat_s4 && pack_flush_held_s4) ||
+       (pack_context_tail_s4 && !pack_word_beat_s4 && !pack_flush_beat_s4));
+  wire [OFFSET_W-1:0] pack_residue_count_next_s4 = (pack_closed_s4 || pack_final_effective_s4) ?
+      {OFFSET_W{1'b0}} : pack_remainder_count_s4;
+  wire [LEFT_W-1:0] pack_left_next_s4 = pack_word_beat_s4 ? pack_context_less_s4 : pack_context_left_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold0_s4 <= {ITEM_W{1'b0}};
       hold1_s4 <= {ITEM_W{1'b0}};
-      res_data_s4 <= {RES_W{1'b0}};
-      res_count_s4 <= 2'd0;
-      tail_s4 <= 1'b0;
-      ts_s4 <= {TS_W{1'b0}};
-      left_s4 <= {LEFT_W{1'b0}};
-      allow_s4 <= 2'd0;
-      octets_s4 <= {LEN_W{1'b0}};
+      pack_residue_data_s4 <= {RESIDUE_W{1'b0}};
+      pack_residue_count_s4 <= {OFFSET_W{1'b0}};
+      pack_tail_s4 <= 1'b0;
+      pack_ts_s4 <= {TS_W{1'b0}};
+      pack_left_s4 <= {LEFT_W{1'b0}};
+      pack_allow_s4 <= {OFFSET_W{1'b0}};
+      pack_octets_s4 <= {LEN_W{1'b0}};
     end else begin
-      hold0_s4 <= pop ? list1 : list0;
-      hold1_s4 <= pop ? list2 : list1;
-      res_data_s4 <= rem_data;
-      res_count_s4 <= res_next;
-      tail_s4 <= tail_next;
-      ts_s4 <= ctx_ts;
-      left_s4 <= left_next;
-      allow_s4 <= ctx_allow;
-      octets_s4 <= ctx_octets + {{(LEN_W - 3) {1'b0}}, add_bytes};
+      hold0_s4 <= pack_pop_s4 ? pack_queue1_s4 : pack_queue0_s4;
+      hold1_s4 <= pack_pop_s4 ? pack_queue2_s4 : pack_queue1_s4;
+      pack_residue_data_s4 <= pack_remainder_data_s4;
+      pack_residue_count_s4 <= pack_residue_count_next_s4;
+      pack_tail_s4 <= pack_tail_next_s4;
+      pack_ts_s4 <= pack_context_ts_s4;
+      pack_left_s4 <= pack_left_next_s4;
+      pack_allow_s4 <= pack_context_allow_s4;
+      pack_octets_s4 <= pack_context_octets_s4 + {{(LEN_W - BYTES_W) {1'b0}}, pack_add_bytes_s4};
     end
   end
 
@@ -294,21 +339,23 @@ module mms_asm_pack (
       asm_obuf_last  <= 1'b0;
       asm_obuf_user  <= {TUSER_W{1'b0}};
     end else begin
-      asm_obuf_valid <= pop;
-      asm_obuf_data <= list0[IT_DATA+:DATA_W];
-      asm_obuf_keep <= list0[IT_KEEP+:KEEP_W];
-      asm_obuf_last <= list0[IT_LAST];
+      asm_obuf_valid <= pack_pop_s4;
+      asm_obuf_data <= pack_queue0_s4[ITEM_DATA+:DATA_W];
+      asm_obuf_keep <= pack_queue0_s4[ITEM_KEEP+:KEEP_W];
+      asm_obuf_last <= pack_queue0_s4[ITEM_LAST];
       asm_obuf_user <= {
-        list0[IT_TS+:TS_W], list0[IT_LAST] ? list0[IT_STATUS+:STATUS_W] : {STATUS_W{1'b0}}
+        pack_queue0_s4[ITEM_TS+:TS_W],
+        pack_queue0_s4[ITEM_LAST] ? pack_queue0_s4[ITEM_STATUS+:STATUS_W] : {STATUS_W{1'b0}}
       };
     end
   end
 
-  assign pack_cut_s4 = word_cut || flush_cut;
-  assign pack_cut_old_s4 = old_cut;
-  assign pack_short_s4 = octets_s4 < MIN_DATA_LEN[LEN_W-1:0];
-  assign pack_empty_s4 = !tail_s4 && (res_count_s4 == 2'd0);
-  assign pack_hold_valid_s4 = {hold1_valid, hold0_valid};
-  assign pack_overflow_s4 = extra_new || list3_valid || (list2[IT_VALID] && !pop);
+  assign pack_cut_s4 = pack_word_cut_s4 || pack_flush_cut_s4;
+  assign pack_cut_old_s4 = pack_old_cut_s4;
+  assign pack_short_s4 = pack_octets_s4 < MIN_DATA_LEN[LEN_W-1:0];
+  assign pack_empty_s4 = !pack_tail_s4 && (pack_residue_count_s4 == {OFFSET_W{1'b0}});
+  assign pack_hold_valid_s4 = {pack_hold1_valid_s4, pack_hold0_valid_s4};
+  assign pack_overflow_s4 = pack_new_extra_s4 || pack_queue3_valid_s4 ||
+      (pack_queue2_s4[ITEM_VALID] && !pack_pop_s4);
 
 endmodule

@@ -12,13 +12,13 @@ module mms_rxin (
     input  wire [63:0] ptp_time,
     input  wire        regs_rx_en,
     output reg         rxin_step,
-    output wire [31:0] rxin_data_s2,
-    output wire        rxin_in_s2,
-    output wire        rxin_first_s2,
+    output reg  [31:0] rxin_data_s2,
+    output reg         rxin_in_s2,
+    output reg         rxin_first_s2,
     output wire        rxin_last_s2,
-    output wire [ 2:0] rxin_bytes_s2,
+    output reg  [ 2:0] rxin_bytes_s2,
     output wire        rxin_err_s2,
-    output wire        rxin_line_err_s2,
+    output reg         rxin_line_err_s2,
     output reg  [63:0] rxin_sof_time,
     output reg         rxin_local_fault,
     output reg         rxin_remote_fault,
@@ -42,151 +42,146 @@ module mms_rxin (
   integer                   lane;
 
   // Lane decode from the pins
-  reg     [XGMII_LANES-1:0] pin_start;
-  reg     [XGMII_LANES-1:0] pin_term;
-  reg     [XGMII_LANES-1:0] pin_idle;
-  reg     [    BYTES_W-1:0] pin_tail_bytes;
-  reg                       pin_tail_term;
-  wire                      pin_lane0_term;
-  wire                      pin_sequence;
-  wire                      pin_local_fault;
-  wire                      pin_remote_fault;
+  reg     [XGMII_LANES-1:0] rxin_start_pin;
+  reg     [XGMII_LANES-1:0] rxin_term_pin;
+  reg     [XGMII_LANES-1:0] rxin_idle_pin;
+  reg     [    BYTES_W-1:0] rxin_tail_bytes_pin;
+  reg                       rxin_tail_term_pin;
+  wire                      rxin_lane0_term_pin;
+  wire                      rxin_sequence_pin;
+  wire                      rxin_local_fault_pin;
+  wire                      rxin_remote_fault_pin;
 
   always @* begin
     for (lane = 0; lane < XGMII_LANES; lane = lane + 1) begin
-      pin_start[lane] = xgmii_rxc[lane] && (xgmii_rxd[8*lane+:8] == XGMII_START);
-      pin_term[lane]  = xgmii_rxc[lane] && (xgmii_rxd[8*lane+:8] == XGMII_TERM);
-      pin_idle[lane]  = xgmii_rxc[lane] && (xgmii_rxd[8*lane+:8] == XGMII_IDLE);
+      rxin_start_pin[lane] = xgmii_rxc[lane] && (xgmii_rxd[8*lane+:8] == XGMII_START);
+      rxin_term_pin[lane]  = xgmii_rxc[lane] && (xgmii_rxd[8*lane+:8] == XGMII_TERM);
+      rxin_idle_pin[lane]  = xgmii_rxc[lane] && (xgmii_rxd[8*lane+:8] == XGMII_IDLE);
     end
   end
 
   // First control character in lanes 1 to 3, as octets kept before it
   always @* begin
     if (xgmii_rxc[1]) begin
-      pin_tail_bytes = 3'd1;
-      pin_tail_term  = pin_term[1];
+      rxin_tail_bytes_pin = 3'd1;
+      rxin_tail_term_pin  = rxin_term_pin[1];
     end else if (xgmii_rxc[2]) begin
-      pin_tail_bytes = 3'd2;
-      pin_tail_term  = pin_term[2];
+      rxin_tail_bytes_pin = 3'd2;
+      rxin_tail_term_pin  = rxin_term_pin[2];
     end else if (xgmii_rxc[3]) begin
-      pin_tail_bytes = 3'd3;
-      pin_tail_term  = pin_term[3];
+      rxin_tail_bytes_pin = 3'd3;
+      rxin_tail_term_pin  = rxin_term_pin[3];
     end else begin
-      pin_tail_bytes = BYTES_FULL;
-      pin_tail_term  = 1'b0;
+      rxin_tail_bytes_pin = BYTES_FULL;
+      rxin_tail_term_pin  = 1'b0;
     end
   end
 
-  assign pin_lane0_term = pin_term[0];
-  assign pin_sequence = (xgmii_rxc == 4'b0001) && (xgmii_rxd[7:0] == XGMII_SEQ);
-  assign pin_local_fault = pin_sequence && (xgmii_rxd[31:8] == XGMII_SEQ_LOCAL_FAULT);
-  assign pin_remote_fault = pin_sequence && (xgmii_rxd[31:8] == XGMII_SEQ_REMOTE_FAULT);
+  assign rxin_lane0_term_pin = rxin_term_pin[0];
+  assign rxin_sequence_pin = (xgmii_rxc == 4'b0001) && (xgmii_rxd[7:0] == XGMII_SEQ);
+  assign rxin_local_fault_pin = rxin_sequence_pin && (xgmii_rxd[31:8] == XGMII_SEQ_LOCAL_FAULT);
+  assign rxin_remote_fault_pin = rxin_sequence_pin && (xgmii_rxd[31:8] == XGMII_SEQ_REMOTE_FAULT);
 
   // s1 word and its decode
-  reg  [ DATA_W-1:0] s1_data;
-  reg                s1_ctrl0;
-  reg                s1_start0;
-  reg                s1_misaligned_start;
-  reg                s1_idle_or_term;
-  reg                s1_all_idle;
-  reg  [BYTES_W-1:0] s1_tail_bytes;
-  reg                s1_tail_term;
-  reg                s1_local_fault;
-  reg                s1_remote_fault;
+  reg  [ DATA_W-1:0] rxin_data_s1;
+  reg                rxin_control0_s1;
+  reg                rxin_start0_s1;
+  reg                rxin_misaligned_start_s1;
+  reg                rxin_idle_or_term_s1;
+  reg                rxin_all_idle_s1;
+  reg  [BYTES_W-1:0] rxin_tail_bytes_s1;
+  reg                rxin_tail_term_s1;
+  reg                rxin_local_fault_s1;
+  reg                rxin_remote_fault_s1;
 
   // Lane-0 lookahead flag for the s2 word
-  reg                s1_ends_s2;
-  reg                s1_ends_s2_err;
+  reg                rxin_lookahead_end_s1;
+  reg                rxin_lookahead_err_s1;
 
   // s2 word and its own tags
-  reg  [ DATA_W-1:0] s2_data;
-  reg                s2_in;
-  reg                s2_first;
-  reg                s2_last;
-  reg  [BYTES_W-1:0] s2_bytes;
-  reg                s2_err;
-  reg                s2_line_err;
+  reg                rxin_own_last_s2;
+  reg                rxin_own_err_s2;
 
   // Framing state after the s2 word
-  reg                frame_open;
-  reg                frame_skip;
+  reg                rxin_open_s2;
+  reg                rxin_skip_s2;
 
   // Framing of the s1 word as it moves to s2
-  wire               frame_starts;
-  wire               frame_continues;
-  wire               frame_in;
-  wire               frame_tail_end;
-  wire               frame_last;
-  wire               frame_err;
-  wire               frame_open_next;
-  wire               frame_align_err;
-  wire               frame_skip_next;
+  wire               rxin_starts_s1;
+  wire               rxin_continues_s1;
+  wire               rxin_in_s1;
+  wire               rxin_tail_end_s1;
+  wire               rxin_last_s1;
+  wire               rxin_err_s1;
+  wire               rxin_open_next_s1;
+  wire               rxin_align_err_s1;
+  wire               rxin_skip_next_s1;
 
-  assign frame_starts = s1_start0 && regs_rx_en && !frame_skip;
-  assign frame_continues = frame_open && !s1_ctrl0;
-  assign frame_in = frame_starts || frame_continues;
-  assign frame_tail_end = (s1_tail_bytes != BYTES_FULL);
-  assign frame_last = frame_in && frame_tail_end;
-  assign frame_err = frame_last && !s1_tail_term;
-  assign frame_open_next = frame_in && !frame_tail_end;
+  assign rxin_starts_s1 = rxin_start0_s1 && regs_rx_en && !rxin_skip_s2;
+  assign rxin_continues_s1 = rxin_open_s2 && !rxin_control0_s1;
+  assign rxin_in_s1 = rxin_starts_s1 || rxin_continues_s1;
+  assign rxin_tail_end_s1 = (rxin_tail_bytes_s1 != BYTES_FULL);
+  assign rxin_last_s1 = rxin_in_s1 && rxin_tail_end_s1;
+  assign rxin_err_s1 = rxin_last_s1 && !rxin_tail_term_s1;
+  assign rxin_open_next_s1 = rxin_in_s1 && !rxin_tail_end_s1;
 
   // Lane 0 of the incoming word ends the mPacket of the word entering s2
-  wire lookahead_end = frame_open_next && xgmii_rxc[0];
-  wire lookahead_err = lookahead_end && !pin_lane0_term;
+  wire rxin_lookahead_end_pin = rxin_open_next_s1 && xgmii_rxc[0];
+  wire rxin_lookahead_err_pin = rxin_lookahead_end_pin && !rxin_lane0_term_pin;
 
   // A word that ends an mPacket is otherwise ignored, so only a word seen
   // wholly outside an mPacket can raise an alignment error.
-  assign frame_align_err = !frame_open && !frame_starts && regs_rx_en && s1_misaligned_start;
-  assign frame_skip_next = frame_align_err || (frame_skip && !s1_idle_or_term);
+  assign rxin_align_err_s1 = !rxin_open_s2 && !rxin_starts_s1 && regs_rx_en && rxin_misaligned_start_s1;
+  assign rxin_skip_next_s1 = rxin_align_err_s1 || (rxin_skip_s2 && !rxin_idle_or_term_s1);
 
   // Anything but idle between mPackets is a line error. A continuation whose
   // start character was damaged leaves exactly this, and mms_asm must not
   // release a pending frame after it. The word that ends an mPacket through
   // lane 0 is part of that ending, not a line error.
-  wire frame_line_err = regs_rx_en && !frame_open && !frame_starts && (frame_skip || !s1_all_idle);
+  wire rxin_line_err_s1 = regs_rx_en && !rxin_open_s2 && !rxin_starts_s1 && (rxin_skip_s2 || !rxin_all_idle_s1);
 
   // Fault status
-  reg [FAULT_COUNT_W-1:0] local_fault_count;
-  reg [FAULT_COUNT_W-1:0] remote_fault_count;
-  wire local_fault_next;
-  wire remote_fault_next;
+  reg [FAULT_COUNT_W-1:0] rxin_local_fault_count;
+  reg [FAULT_COUNT_W-1:0] rxin_remote_fault_count;
+  wire rxin_local_fault_next;
+  wire rxin_remote_fault_next;
 
-  assign local_fault_next = s1_local_fault ||
-      (rxin_local_fault && (local_fault_count != FAULT_COUNT_LAST));
-  assign remote_fault_next = s1_remote_fault ||
-      (rxin_remote_fault && (remote_fault_count != FAULT_COUNT_LAST));
+  assign rxin_local_fault_next = rxin_local_fault_s1 ||
+      (rxin_local_fault && (rxin_local_fault_count != FAULT_COUNT_LAST));
+  assign rxin_remote_fault_next = rxin_remote_fault_s1 ||
+      (rxin_remote_fault && (rxin_remote_fault_count != FAULT_COUNT_LAST));
 
   // Step strobe and s1 capture
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rxin_step           <= 1'b0;
-      s1_data             <= {DATA_W{1'b0}};
-      s1_ctrl0            <= 1'b0;
-      s1_start0           <= 1'b0;
-      s1_misaligned_start <= 1'b0;
-      s1_idle_or_term     <= 1'b0;
-      s1_all_idle         <= 1'b0;
-      s1_tail_bytes       <= BYTES_FULL;
-      s1_tail_term        <= 1'b0;
-      s1_local_fault      <= 1'b0;
-      s1_remote_fault     <= 1'b0;
-      s1_ends_s2          <= 1'b0;
-      s1_ends_s2_err      <= 1'b0;
+      rxin_step                <= 1'b0;
+      rxin_data_s1             <= {DATA_W{1'b0}};
+      rxin_control0_s1         <= 1'b0;
+      rxin_start0_s1           <= 1'b0;
+      rxin_misaligned_start_s1 <= 1'b0;
+      rxin_idle_or_term_s1     <= 1'b0;
+      rxin_all_idle_s1         <= 1'b0;
+      rxin_tail_bytes_s1       <= BYTES_FULL;
+      rxin_tail_term_s1        <= 1'b0;
+      rxin_local_fault_s1      <= 1'b0;
+      rxin_remote_fault_s1     <= 1'b0;
+      rxin_lookahead_end_s1    <= 1'b0;
+      rxin_lookahead_err_s1    <= 1'b0;
     end else begin
       rxin_step <= xgmii_rx_dv;
       if (xgmii_rx_dv) begin
-        s1_data             <= xgmii_rxd;
-        s1_ctrl0            <= xgmii_rxc[0];
-        s1_start0           <= pin_start[0];
-        s1_misaligned_start <= |pin_start[XGMII_LANES-1:1];
-        s1_idle_or_term     <= |(pin_idle | pin_term);
-        s1_all_idle         <= &pin_idle;
-        s1_tail_bytes       <= pin_tail_bytes;
-        s1_tail_term        <= pin_tail_term;
-        s1_local_fault      <= pin_local_fault;
-        s1_remote_fault     <= pin_remote_fault;
-        s1_ends_s2          <= lookahead_end;
-        s1_ends_s2_err      <= lookahead_err;
+        rxin_data_s1             <= xgmii_rxd;
+        rxin_control0_s1         <= xgmii_rxc[0];
+        rxin_start0_s1           <= rxin_start_pin[0];
+        rxin_misaligned_start_s1 <= |rxin_start_pin[XGMII_LANES-1:1];
+        rxin_idle_or_term_s1     <= |(rxin_idle_pin | rxin_term_pin);
+        rxin_all_idle_s1         <= &rxin_idle_pin;
+        rxin_tail_bytes_s1       <= rxin_tail_bytes_pin;
+        rxin_tail_term_s1        <= rxin_tail_term_pin;
+        rxin_local_fault_s1      <= rxin_local_fault_pin;
+        rxin_remote_fault_s1     <= rxin_remote_fault_pin;
+        rxin_lookahead_end_s1    <= rxin_lookahead_end_pin;
+        rxin_lookahead_err_s1    <= rxin_lookahead_err_pin;
       end
     end
   end
@@ -194,41 +189,36 @@ module mms_rxin (
   // s2 tags and framing state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_data     <= {DATA_W{1'b0}};
-      s2_in       <= 1'b0;
-      s2_first    <= 1'b0;
-      s2_last     <= 1'b0;
-      s2_bytes    <= BYTES_NONE;
-      s2_err      <= 1'b0;
-      s2_line_err <= 1'b0;
-      frame_open  <= 1'b0;
-      frame_skip  <= 1'b0;
+      rxin_data_s2     <= {DATA_W{1'b0}};
+      rxin_in_s2       <= 1'b0;
+      rxin_first_s2    <= 1'b0;
+      rxin_own_last_s2 <= 1'b0;
+      rxin_bytes_s2    <= BYTES_NONE;
+      rxin_own_err_s2  <= 1'b0;
+      rxin_line_err_s2 <= 1'b0;
+      rxin_open_s2     <= 1'b0;
+      rxin_skip_s2     <= 1'b0;
     end else if (xgmii_rx_dv) begin
-      s2_data     <= s1_data;
-      s2_in       <= frame_in;
-      s2_first    <= frame_starts;
-      s2_last     <= frame_last;
-      s2_bytes    <= frame_in ? s1_tail_bytes : BYTES_NONE;
-      s2_err      <= frame_err;
-      s2_line_err <= frame_line_err;
-      frame_open  <= frame_open_next;
-      frame_skip  <= frame_skip_next;
+      rxin_data_s2     <= rxin_data_s1;
+      rxin_in_s2       <= rxin_in_s1;
+      rxin_first_s2    <= rxin_starts_s1;
+      rxin_own_last_s2 <= rxin_last_s1;
+      rxin_bytes_s2    <= rxin_in_s1 ? rxin_tail_bytes_s1 : BYTES_NONE;
+      rxin_own_err_s2  <= rxin_err_s1;
+      rxin_line_err_s2 <= rxin_line_err_s1;
+      rxin_open_s2     <= rxin_open_next_s1;
+      rxin_skip_s2     <= rxin_skip_next_s1;
     end
   end
 
-  assign rxin_data_s2  = s2_data;
-  assign rxin_in_s2    = s2_in;
-  assign rxin_first_s2 = s2_first;
-  assign rxin_last_s2  = s2_last || s1_ends_s2;
-  assign rxin_bytes_s2 = s2_bytes;
-  assign rxin_err_s2   = s2_err || s1_ends_s2_err;
-  assign rxin_line_err_s2 = s2_line_err;
+  assign rxin_last_s2 = rxin_own_last_s2 || rxin_lookahead_end_s1;
+  assign rxin_err_s2  = rxin_own_err_s2 || rxin_lookahead_err_s1;
 
   // Start-of-frame time
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rxin_sof_time <= {TS_W{1'b0}};
-    end else if (xgmii_rx_dv && pin_start[0]) begin
+    end else if (xgmii_rx_dv && rxin_start_pin[0]) begin
       rxin_sof_time <= ptp_time;
     end
   end
@@ -236,15 +226,15 @@ module mms_rxin (
   // Fault status
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rxin_local_fault   <= 1'b0;
-      rxin_remote_fault  <= 1'b0;
-      local_fault_count  <= {FAULT_COUNT_W{1'b0}};
-      remote_fault_count <= {FAULT_COUNT_W{1'b0}};
+      rxin_local_fault <= 1'b0;
+      rxin_remote_fault <= 1'b0;
+      rxin_local_fault_count <= {FAULT_COUNT_W{1'b0}};
+      rxin_remote_fault_count <= {FAULT_COUNT_W{1'b0}};
     end else if (xgmii_rx_dv) begin
-      rxin_local_fault   <= local_fault_next;
-      rxin_remote_fault  <= remote_fault_next;
-      local_fault_count  <= s1_local_fault ? {FAULT_COUNT_W{1'b0}} : local_fault_count + 1'b1;
-      remote_fault_count <= s1_remote_fault ? {FAULT_COUNT_W{1'b0}} : remote_fault_count + 1'b1;
+      rxin_local_fault <= rxin_local_fault_next;
+      rxin_remote_fault <= rxin_remote_fault_next;
+      rxin_local_fault_count  <= rxin_local_fault_s1 ? {FAULT_COUNT_W{1'b0}} : rxin_local_fault_count + 1'b1;
+      rxin_remote_fault_count <= rxin_remote_fault_s1 ? {FAULT_COUNT_W{1'b0}} : rxin_remote_fault_count + 1'b1;
     end
   end
 
@@ -255,9 +245,9 @@ module mms_rxin (
       rxin_cnt_code_err   <= 1'b0;
       rxin_cnt_link_fault <= 1'b0;
     end else begin
-      rxin_cnt_align_err <= xgmii_rx_dv && frame_align_err;
-      rxin_cnt_code_err <= xgmii_rx_dv && (frame_err || lookahead_err);
-      rxin_cnt_link_fault <= xgmii_rx_dv && (local_fault_next || remote_fault_next) &&
+      rxin_cnt_align_err <= xgmii_rx_dv && rxin_align_err_s1;
+      rxin_cnt_code_err <= xgmii_rx_dv && (rxin_err_s1 || rxin_lookahead_err_pin);
+      rxin_cnt_link_fault <= xgmii_rx_dv && (rxin_local_fault_next || rxin_remote_fault_next) &&
           !(rxin_local_fault || rxin_remote_fault);
     end
   end

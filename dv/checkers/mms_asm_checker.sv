@@ -112,7 +112,7 @@ bind mms_asm mms_asm_checker u_asm_checker (
     .clk                (clk),
     .rst_n              (rst_n),
     .asm_state_s4       (asm_state_s4),
-    .asm_step_s4        (in_step_s4),
+    .asm_step_s4        (asm_step_s4),
     .asm_busy_s4        (asm_busy_s4),
     .asm_wait_restart_s4(asm_wait_restart_s4),
     .asm_wait_count_s4  (asm_wait_count_s4),
