@@ -443,15 +443,19 @@ than 65,535 octets in mms_crc.
 Mutation testing
 ================
 
-``make mutants`` applies each of the 30 rows of ``dv/mutants/mutants.tsv`` to a
-copy of the RTL and runs the row's test against it. The rows are deliberate
-test bugs, drawn once across the units with ``shuf`` from a fixed random
-source before any run. Of the 30, 29 are killed (three of them by tests added
-for the purpose) and one is waived, because neither APB3 nor the specification
-defines ``prdata`` outside a read transfer. Row 16, a counter slot that can
-never be read, was first proved equivalent with eqy and is now caught by a
-bound assertion on that slot. A row whose line has moved is applied where its
-text now stands, if that text occurs exactly once in the file.
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+the RTL and runs the row's test against it. The rows are deliberate test bugs,
+drawn across the units with ``shuf`` from a fixed random source and committed
+before any run. The first draw had 30 rows. A later rename in mms_rxin,
+mms_asm and mms_asm_pack removed the lines of nine of them, which left the
+table, and a second draw added ten rows from the renamed RTL. Of the 31 rows,
+29 are killed (three of them by tests added for the purpose) and two are
+waived with their reasons (``dv/mutants/waivers.tsv``). Row 29 changes
+``prdata`` outside a read transfer, which neither APB3 nor the specification
+defines. Row 44 loads mms_crc's local-run flag for a short mPacket, which has no
+data word for the flag to steer. eqy proves every partition of that mutant but
+the local CRC state, which needs that invariant. A row whose line has moved is
+applied where its text now stands, if that text occurs exactly once.
 
 Protocol model
 ==============

@@ -74,7 +74,7 @@ listed in `tools/README.rst`.
 | error campaign | every burst of 32 bits or less detected | 20,000 fragments, 2,050 of 2,050 frames damaged by bursts of 1 to 32 bits detected, 476 of 476 longer, no undetected pattern | `make test` (`test-top-campaign`) |
 | line and branch coverage of the RTL | 90% | 290 of 290 lines, 266 of 268 branches | `make coverage` |
 | test plan cover points | every reachable bin | 255 of 255, with 6 bins the specification rules out ignored, each with its reason | `make coverage` |
-| mutants | every row killed or proved equivalent, at most two waived | 29 of 30 killed, 1 waived | `make mutants` |
+| mutants | every row killed or proved equivalent, at most two waived | 29 of 31 killed, 2 waived with reasons | `make mutants` |
 | formal proofs on mms_asm | all pass | 7 of 7 (2 unbounded, 5 bounded at 22 or 32 cycles) | `make formal` |
 | synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +67.3 ps, 29,433 cells, 4,770 um2 | `make synth` |
 | layout at the slow and fast corners | routed, no DRC, no negative setup or hold slack, equal to the RTL | 33,643 cells at 49% utilisation, all 34,379 nets routed, 0 DRC lines; setup +707.7 / +980.3 ps and hold +54.5 / +17.5 ps at the slow / fast corner; routed netlist proved equal to the RTL; gate-level smoke test from X passes | `make pnr` |
@@ -101,7 +101,7 @@ listed in `tools/README.rst`.
   simulation only.
 - Two branches of mms_crc, the length saturation of an mPacket longer than
   65,535 octets, are not reached by any test.
-- The mutation draw pooled the units, so mms_exp has no row. Its faults are
-  covered by the express tests only.
+- The mutation draws pooled the units, so mms_exp has one row of 31. Two
+  rows are waived, the most the project allows.
 - mms_asm's own testbench has a model written together with the RTL, so it is
   not independent. The top-level model is.
