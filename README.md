@@ -77,7 +77,7 @@ listed in `tools/README.rst`.
 | mutants | every row killed or proved equivalent, at most two waived | 29 of 31 killed, 2 waived with reasons | `make mutants` |
 | formal proofs on mms_asm | all pass | 7 of 7 (2 unbounded, 5 bounded at 22 or 32 cycles) | `make formal` |
 | synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +67.3 ps, 29,433 cells, 4,770 um2 | `make synth` |
-| layout at the slow and fast corners | routed, no DRC, no negative setup or hold slack, equal to the RTL | 33,643 cells at 49% utilisation, all 34,379 nets routed, 0 DRC lines; setup +707.7 / +980.3 ps and hold +54.5 / +17.5 ps at the slow / fast corner; routed netlist proved equal to the RTL; gate-level smoke test from X passes | `make pnr` |
+| layout at the slow and fast corners | routed, no DRC, no negative setup or hold slack, equal to the RTL | 33,698 cells at 49% utilisation, all 34,437 nets routed, 0 DRC lines; setup +694.9 / +977.0 ps and hold +55.6 / +19.1 ps at the slow / fast corner; routed netlist proved equal to the RTL; gate-level smoke test from X passes | `make pnr` |
 | fragment protocol model | no violation | 3 runs hold, up to 4,005,194 states | `make model` |
 
 ## Known issues
