@@ -1,8 +1,8 @@
 Design review results
 #####################
 
-The architecture was reviewed before design work began, by reviewers who had
-only the requirements and the plan, and a second review of the plan followed.
+The architecture was reviewed before design work began, against the
+requirements and the plan alone, and a second review of the plan followed.
 The fragment protocol model added three findings of its own. Each row below is
 a case that broke the plan as it then stood, with the fix that went into the
 specification or the design and the test or run that now covers it. Test
