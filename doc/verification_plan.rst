@@ -429,7 +429,7 @@ reason on its line, and an illegal bin that is hit, fail it too.
      - measured (``make coverage``)
    * - RTL lines
      - 90%
-     - 290 of 290 (100%)
+     - 296 of 296 (100%)
    * - RTL branches
      - 90%
      - 266 of 268 (99.3%)

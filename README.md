@@ -72,7 +72,7 @@ listed in `tools/README.rst`.
 | express latency at 10, 5, 2.5, 1 Gb/s | 6, 10, 18, 42 cycles, no variation | 6, 10, 18, 42 (min equals max over 160 to 162 frames each, with preempted traffic and backpressure on the preemptable stream) | `make test` (`test-top-latency-*`) |
 | back-to-back minimum frames and fragments at minimum gap, tready high | every frame, one beat per word | 118 express and 140 preemptable frames at each rate, all good, no truncation or drop | `make test` (`test-top-throughput-*`) |
 | error campaign | every burst of 32 bits or less detected | 20,000 fragments, 2,050 of 2,050 frames damaged by bursts of 1 to 32 bits detected, 476 of 476 longer, no undetected pattern | `make test` (`test-top-campaign`) |
-| line and branch coverage of the RTL | 90% | 290 of 290 lines, 266 of 268 branches | `make coverage` |
+| line and branch coverage of the RTL | 90% | 296 of 296 lines, 266 of 268 branches | `make coverage` |
 | test plan cover points | every reachable bin | 255 of 255, with 6 bins the specification rules out ignored, each with its reason | `make coverage` |
 | mutants | every row killed or proved equivalent, at most two waived | 29 of 31 killed, 2 waived with reasons | `make mutants` |
 | formal proofs on mms_asm | all pass | 7 of 7 (2 unbounded, 5 bounded at 22 or 32 cycles) | `make formal` |
