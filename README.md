@@ -54,7 +54,7 @@ review results `doc/design_review.rst` and the protocol model
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make test` | unit and top-level tests, prints `test: N passed, M failed` |
 | `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
-| `make mutants` | the 30 mutation rows against their tests |
+| `make mutants` | every mutation row against its test |
 | `make formal` | SymbiYosys proofs on mms_asm |
 | `make coverage` | line and branch coverage of the RTL in Verilator |
 | `make synth` | synthesis and timing at the ASAP7 slow corner |
