@@ -35,6 +35,7 @@ CLEAN_DIRS := $(RESULTS) build/elab
 .DEFAULT_GOAL := all
 
 -include dv/unit/crc/rules.mk dv/unit/asm/rules.mk dv/tb/rules.mk dv/murphi/rules.mk syn/rules.mk syn/pnr/rules.mk dv/mutants/rules.mk dv/coverage/rules.mk dv/formal/rules.mk
+-include dv/tx/rules.mk dv/tx/gate.mk dv/tx/loopback/rules.mk
 
 .PHONY: all lint test elab clean
 
