@@ -1,10 +1,10 @@
-# Synthesis and timing of the whole design at the slow corner, outside CI
+# Synthesis and timing of one block at the slow corner, outside CI (SYN_TOP=mms_rx or mms_tx)
 
 include tools/synth.mk
 
 SYN_TOP ?= mms_rx
-SYN_FILELIST ?= rtl/mms_rx.f
-SYN_SDC := syn/mms_rx.sdc
+SYN_FILELIST ?= rtl/$(SYN_TOP).f
+SYN_SDC ?= syn/$(SYN_TOP).sdc
 SYN_RESET := rst_n
 SYN_OUT := build/syn
 
