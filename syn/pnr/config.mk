@@ -40,11 +40,11 @@ export PRE_DETAIL_PLACE_TCL = $(PNR_CONFIG_DIR)/time_resets.tcl
 export PRE_CTS_TCL = $(PNR_CONFIG_DIR)/time_resets.tcl
 
 # Timing repair
-# The clock uncertainty of 50 ps applies to hold as well, so at the fast
-# corner nearly every register needs delay cells, far more than the flow's
-# limit of 20% new buffers. The hook repeats the hold repair after clock tree
-# synthesis with a higher limit. The margin of 5 ps keeps hold met through the
-# small parasitic changes of detailed routing.
+# Hold is timed with a clock uncertainty of 10 ps, the skew part of the 50 ps
+# that setup carries. The hook repeats the hold repair after clock tree
+# synthesis with a limit of 60% new buffers, above the flow's 20%, for the
+# fast corner. The margin of 5 ps keeps hold met through the small parasitic
+# changes of detailed routing.
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 5
 export POST_CTS_TCL = $(PNR_CONFIG_DIR)/repair_hold.tcl
