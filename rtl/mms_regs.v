@@ -4,28 +4,34 @@
 // add their cnt_inc field every cycle and a CMD write clears them at the edge
 // that completes the write, with that cycle's events added after the clear.
 module mms_regs (
-    clk,
-    rst_n,
-    psel,
-    penable,
-    pwrite,
-    paddr,
-    pwdata,
-    prdata,
-    pready,
-    pslverr,
-    cnt_inc,
-    rxin_local_fault,
-    rxin_remote_fault,
-    vr_verify_rcvd,
-    vr_respond_rcvd,
-    regs_rx_en,
-    regs_pre_en,
-    regs_vr_en,
-    regs_max_len,
-    regs_ts_offset,
-    regs_confirm_wait,
-    regs_resume_timeout
+    input  wire        clk,
+    input  wire        rst_n,
+    // APB3
+    input  wire        psel,
+    input  wire        penable,
+    input  wire        pwrite,
+    // paddr[1:0] is ignored, every register is a whole word
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [11:0] paddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [31:0] pwdata,
+    output wire [31:0] prdata,
+    output wire        pready,
+    output wire        pslverr,
+    // events and status
+    input  wire [57:0] cnt_inc,
+    input  wire        rxin_local_fault,
+    input  wire        rxin_remote_fault,
+    input  wire        vr_verify_rcvd,
+    input  wire        vr_respond_rcvd,
+    // configuration
+    output wire        regs_rx_en,
+    output wire        regs_pre_en,
+    output wire        regs_vr_en,
+    output wire [13:0] regs_max_len,
+    output wire [31:0] regs_ts_offset,
+    output wire [23:0] regs_confirm_wait,
+    output wire [23:0] regs_resume_timeout
 );
 
   // The shared headers hold definitions for every unit, most unused here
@@ -33,38 +39,6 @@ module mms_regs (
   `include "mms_rx_defs.vh"
   `include "mms_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  input wire clk;
-  input wire rst_n;
-
-  // APB3
-  input wire psel;
-  input wire penable;
-  input wire pwrite;
-  // paddr[1:0] is ignored, every register is a whole word
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [APB_ADDR_W-1:0] paddr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [APB_DATA_W-1:0] pwdata;
-  output wire [APB_DATA_W-1:0] prdata;
-  output wire pready;
-  output wire pslverr;
-
-  // Events and status
-  input wire [CNT_NUM*CNT_INC_W-1:0] cnt_inc;
-  input wire rxin_local_fault;
-  input wire rxin_remote_fault;
-  input wire vr_verify_rcvd;
-  input wire vr_respond_rcvd;
-
-  // Configuration
-  output wire regs_rx_en;
-  output wire regs_pre_en;
-  output wire regs_vr_en;
-  output wire [MAX_LEN_W-1:0] regs_max_len;
-  output wire [31:0] regs_ts_offset;
-  output wire [WAIT_W-1:0] regs_confirm_wait;
-  output wire [WAIT_W-1:0] regs_resume_timeout;
 
   localparam integer WORD_ADDR_W = APB_ADDR_W - 2;
   localparam integer CNT_W = 32;
