@@ -424,11 +424,17 @@ def main():
     parser.add_argument("--list", action="store_true", help="print the candidates and stop")
     parser.add_argument("--add", type=int, default=0,
                         help="append this many more rows of each kind to an existing table")
+    parser.add_argument("--units", default="", help="draw only from these units, separated by spaces")
+    parser.add_argument("--control", type=int, help="control rows to draw, instead of --add")
+    parser.add_argument("--data", type=int, help="data rows to draw, instead of --add")
     args = parser.parse_args()
     os.chdir(git("rev-parse", "--show-toplevel"))
+    units = [(unit, path) for unit, path in UNITS if not args.units or unit in args.units.split()]
+    if not units:
+        sys.exit("draw: no unit selected")
 
     pool = {"control": [], "data": []}
-    for unit, path in UNITS:
+    for unit, path in units:
         for number, kind, operator, old, new in candidates(unit, path):
             pool[kind].append("\t".join([unit, kind, path, str(number), operator, old, new]))
     if args.list:
@@ -439,13 +445,14 @@ def main():
               file=sys.stderr)
         return 0
 
-    if git("status", "--porcelain", "--", "rtl") != "":
-        sys.exit("draw: rtl/ has uncommitted changes, draw from a committed tree")
+    files = sorted({path for _, path in units})
+    if git("status", "--porcelain", "--", *files) != "":
+        sys.exit("draw: the units' files have uncommitted changes, draw from a committed tree")
 
     rows = []
     header = []
     if os.path.exists(TABLE):
-        if not args.add:
+        if not (args.add or args.control or args.data):
             sys.exit("draw: %s exists; the table is drawn once, use --add N for more rows" % TABLE)
         with open(TABLE) as handle:
             for text in handle.read().split("\n"):
@@ -453,7 +460,10 @@ def main():
                     header.append(text)
                 elif text and not text.startswith("id\t"):
                     rows.append(text.split("\t"))
-    count = args.add or DRAW_PER_CLASS
+    count = {"control": args.control, "data": args.data}
+    for kind in count:
+        if count[kind] is None:
+            count[kind] = args.add or DRAW_PER_CLASS
     taken = {(row[3], row[4]) for row in rows}
 
     commit = git("rev-parse", "HEAD")
@@ -461,7 +471,10 @@ def main():
     drawn = []
     for kind in ("control", "data"):
         free = [entry for entry in pool[kind] if tuple(entry.split("\t")[2:4]) not in taken]
-        drawn.extend(shuffle(free, count))
+        if count[kind] > len(free):
+            sys.exit("draw: %d %s rows asked for, %d candidates free" % (count[kind], kind, len(free)))
+        if count[kind]:
+            drawn.extend(shuffle(free, count[kind]))
 
     if not header:
         header = [
@@ -469,7 +482,9 @@ def main():
             "# copy of rtl/ under build/mutants by dv/mutants/run.py, never to the product.",
         ]
     header.append("# Drawn by dv/mutants/draw.py from commit %s, random source %s (blob %s), "
-                  "%d control and %d data lines" % (commit, RANDOM_SOURCE, source, count, count))
+                  "%d control and %d data lines" % (commit, RANDOM_SOURCE, source,
+                                                    count["control"], count["data"]) +
+                  (" of %s" % " ".join(sorted({unit for unit, _ in units})) if args.units else ""))
     next_id = 1 + max([int(row[0]) for row in rows] or [0])
     for entry in drawn:
         unit, kind, path, number, operator, old, new = entry.split("\t")
