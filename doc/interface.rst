@@ -813,3 +813,1162 @@ Where requests meet
      - both count, the second up to one cycle later
    * - a frame's release and the next SMD-S
      - the released frame's last beat leaves before any beat of the new frame
+
+
+Halloysite-MMS transmit block: interface specification
+######################################################
+
+mms_tx is the transmit side of the MAC merge sublayer. It takes express and
+preemptable frames on two AXI4-Stream slaves, appends the FCS to every frame and
+the mCRC to every non-final fragment, preempts preemptable frames for express
+frames and for the hold of an IEEE 802.1Qbv gate schedule, runs the verify and
+respond process of IEEE 802.3 Clause 99, and drives a 32-bit XGMII-style word
+stream. It is usable alone. It shares with mms_rx the Clause 99 encodings given
+in the receive part (Classification, Trailer and verdict), and the chip joins
+the two blocks only through the verify and respond pulses of the local receiver.
+
+This part follows the conventions of the receive part. There is one clock
+(``clk``, 312.5 MHz) and one active-low asynchronous reset (``rst_n``). *Cycle
+n* is the clock period that ends at rising edge n, and a value is *sampled in
+cycle n* when it is taken at edge n. Octets run in lane order within a word, and
+lane n is bits 8n+7..8n. Everything here is visible at the ports and registers
+and is what the reference model and the tests are written from. Where this part
+and the RTL disagree, this part decides which one is fixed.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock, 312.5 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low, also the reset of both clients and of the APB master (see Reset)
+   * - ``s_exp_tvalid``, ``s_exp_tready``
+     - in, out
+     - 1, 1
+     - express stream handshake
+   * - ``s_exp_tdata``, ``s_exp_tkeep``
+     - in
+     - 32, 4
+     - express data, octet n of the beat in bits 8n+7..8n, first octet in byte 0
+   * - ``s_exp_tlast``, ``s_exp_tuser``
+     - in
+     - 1, 16
+     - end of frame; length on the first beat and abort bit on the last (see Client streams)
+   * - ``s_pre_*``
+     - as above
+     - as above
+     - preemptable stream, same signals as the express stream
+   * - ``xgmii_txd``
+     - out
+     - 32
+     - transmit word, lane n in bits 8n+7..8n, lane 0 first on the line
+   * - ``xgmii_txc``
+     - out
+     - 4
+     - control flag per lane, bit n for lane n
+   * - ``xgmii_tx_dv``
+     - in
+     - 1
+     - the PHY takes the word on ``xgmii_txd``/``xgmii_txc`` at every edge at which this strobe is sampled high
+   * - ``ptp_time``
+     - in
+     - 64
+     - 802.1AS time, ``{seconds[31:0], nanoseconds[31:0]}``, nanoseconds below 10^9
+   * - ``link_up``
+     - in
+     - 1
+     - the PCS has link
+   * - ``vr_verify_rcvd``, ``vr_respond_rcvd``
+     - in
+     - 1 each
+     - one-cycle pulses from the local receiver: a good verify or respond mPacket arrived
+   * - ``gate_states``
+     - out
+     - 8
+     - 802.1Qbv gate states of the eight traffic-class queues, bit n for queue n, 1 = open
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB3 control
+   * - ``paddr``, ``pwdata``
+     - in
+     - 12, 32
+     - APB3 byte address and write data
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - APB3 read data, ready and error
+
+Client streams
+==============
+
+Format
+------
+
+Each stream carries whole frames without FCS. Every beat but the last of a
+frame has ``tkeep`` = 0xF, and the last beat has 0x1, 0x3, 0x7 or 0xF, so it
+carries 1 to 4 octets from byte 0. ``tuser[13:0]`` on the first beat is the
+frame length L in octets without FCS (1 to 16383). ``tuser[15]`` on the last
+beat is the abort bit. ``tuser`` is ignored on every other beat, and
+``tuser[14]`` is always ignored. A one-beat frame carries both fields.
+
+A beat is taken at an edge that samples ``tvalid`` and ``tready`` high. Each
+class has a buffer of 32 beats. ``s_exp_tready`` (``s_pre_tready``) comes from
+a register and is high in cycle n + 1 exactly when fewer than 32 beats are
+stored in its buffer after edge n. Beats that the block drops (see Length errors
+and Underrun) are taken but not stored.
+
+Once a frame has started on the line the block needs one beat per line word, so
+a client should deliver a frame's beats without pauses once it has offered it.
+Pauses before the start rule is met are harmless.
+
+Start rule
+----------
+
+Frames are sent cut-through. A frame is *offered* in cycle c when its first
+beat is at the head of its buffer and either its last beat (or a beat with a
+length error) or at least ``START_WORDS`` of its beats, for that class, were
+taken at edges up to and including c - 2. The first beat of a frame is at the
+head once every earlier frame of its class has been sent, dropped or flushed.
+``START_WORDS`` is 2 for express and 8 for preemptable after reset.
+
+Length errors
+-------------
+
+A beat is a *length-error beat* in any of these cases:
+
+1. a beat that is not last and has ``tkeep`` other than 0xF;
+2. a last beat with ``tkeep`` other than 0x1, 0x3, 0x7 or 0xF;
+3. a first beat whose length field is 0;
+4. a last beat after which the frame's octet total differs from L;
+5. a beat that is not last and after which the octet total reaches or passes L.
+
+The length-error beat takes the place of the frame's last beat, and the later
+beats of that frame up to and including the client's last beat are taken and
+dropped. On the line the frame ends with an error end in the word that the
+length-error beat would have filled (see Frame ends). A frame whose first beat
+is a length-error beat sends nothing and counts only in ``EXP_LEN_ERR`` or
+``PRE_LEN_ERR``.
+
+Line output
+===========
+
+Words and rates
+---------------
+
+The PHY takes a word in every cycle in which ``xgmii_tx_dv`` is high. At
+10 Gb/s the strobe is always high. At 5, 2.5 and 1 Gb/s it is high in one cycle
+out of every P = 2, 4 and 10, with any phase. ``xgmii_txd`` and ``xgmii_txc``
+change only at an edge at which the strobe is sampled high, so every word is
+taken exactly once. A cycle in which the strobe is high is a *step*, and line
+time here is counted in steps (words).
+
+Every word on the line is chosen in a step, its *decision step*, and taken by
+the PHY at the fourth step after it. At 10 Gb/s a word chosen in cycle c is on
+the pins in cycle c + 4 and taken at edge c + 4. The words of one mPacket are
+chosen in consecutive steps and follow each other on the line without a gap.
+The rules below (priority, breaks, underrun, hold) are stated at the decision
+step, and the inputs they name are those of that cycle.
+
+Out of reset and whenever no mPacket is sent the line carries idle words:
+0x07 in every lane with ``xgmii_txc`` = 0xF.
+
+mPackets
+--------
+
+An mPacket is a start word W0, a header word W1, its data words, and the words
+that carry its trailer and terminate. W0 is always start 0xFB in lane 0 and
+preamble 0x55 in lanes 1 to 3 (``xgmii_txd`` = 0x555555FB, ``xgmii_txc`` = 0x1).
+W1 depends on the kind.
+
+.. list-table:: Header word W1 (``xgmii_txc`` = 0)
+   :header-rows: 1
+   :widths: 34 12 12 12 12 18
+
+   * - kind
+     - lane 0
+     - lane 1
+     - lane 2
+     - lane 3
+     - trailer
+   * - express frame, or a preemptable frame while preemption is not active
+     - 0x55
+     - 0x55
+     - 0x55
+     - SMD-E 0xD5
+     - FCS
+   * - first fragment of a preemptable frame, frame count x
+     - 0x55
+     - 0x55
+     - 0x55
+     - SMD-S\ *x*
+     - mCRC, or FCS when it is the last
+   * - continuation, frame count x, frag count f
+     - 0x55
+     - 0x55
+     - SMD-C\ *x*
+     - frag count *f*
+     - mCRC, or FCS when it is the last
+   * - verify
+     - 0x55
+     - 0x55
+     - 0x55
+     - SMD-V 0x07
+     - mCRC
+   * - respond
+     - 0x55
+     - 0x55
+     - 0x55
+     - SMD-R 0x19
+     - mCRC
+
+SMD-S0 to S3 are 0xE6, 0x4C, 0x7F, 0xB3, SMD-C0 to C3 are 0x61, 0x52, 0x9E,
+0x2A, and frag count 0 to 3 is sent as 0xE6, 0x4C, 0x7F, 0xB3.
+
+Data words carry the frame's octets in order from lane 0 of the word after W1,
+four per word, so data word j holds octets 4j - 4 to 4j - 1 of the frame (padding
+included, see Padding), or of the fragment for a continuation. Every data word
+but the last of an mPacket carries four octets. The last carries k = 1 to 4.
+
+The trailer is computed as in the receive part. For a frame of data octets D
+(padded), c = crc32(D) in zlib form and the FCS octets are c[7:0], c[15:8],
+c[23:16], c[31:24] in that order. A fragment's mCRC is c' XOR 0xFFFF0000, where
+c' is crc32 of every data octet of the frame from its first octet up to the end
+of that fragment, so a preempted frame's FCS covers all its fragments. Verify
+and respond mPackets use crc32 of their own 60 data octets. Call the trailer
+octets T0 to T3. The trailer follows the last data octet directly, and the
+terminate 0xFD follows the trailer.
+
+.. list-table:: Last data word with k octets, and the words after it (d = data, T = trailer, ``xgmii_txc`` in hex)
+   :header-rows: 1
+   :widths: 8 28 32 32
+
+   * - k
+     - last data word
+     - next word
+     - word after that
+   * - 4
+     - d d d d (0x0)
+     - T0 T1 T2 T3 (0x0)
+     - 0xFD 0x07 0x07 0x07 (0xF)
+   * - 3
+     - d d d T0 (0x0)
+     - T1 T2 T3 0xFD (0x8)
+     - idle or next start
+   * - 2
+     - d d T0 T1 (0x0)
+     - T2 T3 0xFD 0x07 (0xC)
+     - idle or next start
+   * - 1
+     - d T0 T1 T2 (0x0)
+     - T3 0xFD 0x07 0x07 (0xE)
+     - idle or next start
+
+So the terminate sits in lane p = k mod 4, in the word after the last data word
+for k = 1 to 3 and one word later for k = 4.
+
+Other ends. An *abort end* is the FCS end with T3 replaced by the error
+character 0xFE with its control bit set. T3 is always in the word after the
+last data word (lane k - 1, or lane 3 for k = 4), so that word's ``xgmii_txc``
+gains that bit. An *error end* carries no trailer: the word after the last word
+sent is 0xFE 0xFD 0x07 0x07 with ``xgmii_txc`` = 0xF (``xgmii_txd`` =
+0x0707FDFE), so its terminate sits in lane 1. An error end can follow W0, W1 or
+any full data word.
+
+Examples
+--------
+
+A verify mPacket is always these 19 words, because its data is 60 zero octets
+and crc32 of them is 0x04128908 (mCRC 0xFBED8908). A respond mPacket differs
+only in W1 lane 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 15 40
+
+   * - word
+     - ``xgmii_txd``
+     - ``xgmii_txc``
+     - contents
+   * - W0
+     - 0x555555FB
+     - 0x1
+     - start, preamble
+   * - W1
+     - 0x07555555
+     - 0x0
+     - preamble, SMD-V
+   * - data 1 to 15
+     - 0x00000000
+     - 0x0
+     - 60 zero octets
+   * - mCRC
+     - 0xFBED8908
+     - 0x0
+     - T0 to T3 = 0x08 0x89 0xED 0xFB
+   * - terminate
+     - 0x070707FD
+     - 0xF
+     - terminate in lane 0
+
+An express frame of 61 octets 0x01, 0x02, ... 0x3D has crc32 0xABBCF765. After
+W0, W1 (0xD5555555) and data words 1 to 15, data word 16 is 0xBCF7653D (0x3D
+and T0 to T2) and the next word is 0x0707FDAB with ``xgmii_txc`` = 0xE. With the
+abort bit set, that word is 0x0707FDFE with ``xgmii_txc`` = 0xF.
+
+Transmit order
+==============
+
+Boundaries and priority
+-----------------------
+
+An *mPacket boundary* is a decision step that comes after the step that chose
+the previous mPacket's terminate word and in which the word chosen would be the
+first word after that mPacket's gap or later (see Gap). In each boundary c the
+block starts the first of these that is ready, or sends idle:
+
+1. an express frame that is offered;
+2. a respond mPacket, when a respond is requested;
+3. a verify mPacket, when a verify is requested;
+4. the next fragment of a preempted frame, when its next beat was taken at an
+   edge up to and including c - 2;
+5. a new preemptable frame that is offered.
+
+While hold is high (see Hold and release) items 2 to 5 do not start. While
+``CTRL.TX_EN`` is 0 nothing starts: an mPacket already being sent completes,
+a preempted frame waits, and requests and offered frames stay pending.
+``CTRL.TX_EN``, ``CTRL.ADD_FRAG`` and p_active are taken when each mPacket
+starts, and a fragment keeps them to its end.
+
+Gap
+---
+
+The gap runs from the terminate octet (included) to the next start, and the
+next start always goes in lane 0. The block keeps a deficit idle count d (0 to
+3, reset 0) as in IEEE 802.3 Clause 46. For a terminate in lane p (an error end
+has p = 1), the gap is 12 - p octets and d becomes d + p when d + p <= 3, and
+otherwise 16 - p octets and d becomes d + p - 4. Only terminates change d. The
+first boundary after an mPacket is the step that chooses the first word after
+its gap. The gap averages 12 octets and is never below 9.
+
+.. list-table:: Gap after each terminate lane
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - terminate lane p
+     - d before
+     - gap (octets)
+     - idle words after the terminate word
+     - d after
+   * - 0
+     - 0 to 3
+     - 12
+     - 2
+     - unchanged
+   * - 1
+     - 0, 1, 2
+     - 11
+     - 2
+     - d + 1
+   * - 1
+     - 3
+     - 15
+     - 3
+     - 0
+   * - 2
+     - 0, 1
+     - 10
+     - 2
+     - d + 2
+   * - 2
+     - 2, 3
+     - 14
+     - 3
+     - d - 2
+   * - 3
+     - 0
+     - 9
+     - 2
+     - 3
+   * - 3
+     - 1, 2, 3
+     - 13
+     - 3
+     - d - 1
+
+Back-to-back frames of 60 octets thus take 19 words each (W0, W1, 15 data
+words, the trailer word and the terminate word) and two idle words.
+
+Preemptable frames
+------------------
+
+A new preemptable frame starts with SMD-S\ *x* when p_active is high (see Verify
+and respond) and ``link_up`` is high in its decision step. x is the frame count,
+reset 0, which advances modulo 4 after every SMD-S. Otherwise the frame is sent
+whole with SMD-E and an FCS, exactly like an express frame, and it is never
+broken. It counts in ``PRE_WHOLE`` and does not advance x.
+
+A frame started with SMD-S\ *x* may be broken into fragments. Every later
+fragment is a continuation with SMD-C\ *x* and frag count f, which is 0 for the
+first continuation of the frame and advances modulo 4 with each one. The frame
+count, the frag count and the data continue across fragments whatever other
+mPackets come in between.
+
+Break rule. A fragment is *breakable* when p_active was high at its start. In the
+decision step of a breakable fragment's data word w, w becomes the fragment's
+last data word, with an mCRC end, when all of these hold in that cycle:
+
+1. an express frame is offered, or hold is high;
+2. F + 4 >= 60 + 64 x A, where F is the number of data octets the fragment
+   carried before w and A is the ``ADD_FRAG`` value taken at the fragment's start;
+3. L' - N - 4 >= 60, where N is the number of the frame's data octets sent
+   before w in all its fragments and L' = max(L, 60) is the padded length.
+
+Breaks fall on client-beat boundaries only, w is always a full word, and every
+non-final fragment carries a multiple of 4 data octets, at least 60 + 64 x A of
+them. The final fragment carries at least 60 data octets. So a break is possible
+only in a frame whose padded length is at least 120 + 64 x A octets, and a
+fragment can be broken only after its data word 15 + 16 x A.
+
+Example, A = 0. A preemptable frame of L = 130 sent as SMD-S0 can be broken
+after data word 15, 16 or 17 (60, 64 or 68 octets sent, 70, 66 or 62 to
+follow) and no later. If an express frame is offered in the decision step of
+word 16, word 16 ends the fragment. The mCRC word follows (lane 0 to 3), then
+the terminate word and two idle words, and the express W0 is chosen 5 steps
+after word 16. When the express frame has ended and its gap is over, the
+continuation SMD-C0 with frag count 0 (W1 = 0xE6615555) carries octets 64 to
+129 in 17 data words, the last with k = 2, and ends with the frame's FCS.
+
+Completion. A preempted frame is always completed before any other frame of
+the preemptable stream starts, whatever happens to p_active, ``CTRL.PRE_EN``,
+``CTRL.TX_EN`` or hold in the meantime. A continuation that starts while
+p_active is low is not breakable, so it carries the rest of the frame.
+
+Link loss. In any step in which ``link_up`` is low, a preemptable frame that
+started with SMD-S and has not ended is *abandoned*:
+
+* if one of its fragments is being sent and its last data word has not been
+  chosen, that step carries an error end in place of the next word (W1 or a data
+  word);
+* if the last data word has been chosen, that fragment ends normally;
+* in either case, and when the frame was waiting between fragments, the rest of
+  the frame is flushed from the buffer and later beats of it from the client
+  are taken and dropped, up to and including its last beat.
+
+``PRE_ABANDONED`` counts each abandoned frame once. It also counts in
+``PRE_PREEMPTED`` when it had been broken at least once and in ``PRE_WHOLE``
+otherwise. ``link_up`` does not affect express frames, SMD-E frames, or verify
+and respond mPackets, which are completed and keep being sent while the link is
+down.
+
+Hold and release
+----------------
+
+Hold comes from the gate control list (see Gate control list) and reads in
+``STATUS.HOLD``. While hold is high, no continuation, no new preemptable frame
+(SMD-S or SMD-E) and no verify or respond mPacket starts, and a breakable
+fragment is broken at its first data word that meets rules 2 and 3. Express
+frames are not affected. When hold falls, the waiting mPackets start in the
+order of the priority list.
+
+HOLD_ADVANCE and RELEASE_ADVANCE (see Latencies) give the worst-case time from
+the rise of hold to a line without preemptable octets, and from the fall of hold
+to the start of a waiting preemptable mPacket.
+
+Frame ends
+==========
+
+Padding. A frame shorter than 60 octets is padded with zero octets to 60. The
+lanes of the last beat beyond its ``tkeep`` are sent as zero, followed by zero
+words as needed. The FCS covers the 60 padded octets, and the break rule counts
+the padded length.
+
+Normal end. The final mPacket of a frame ends with the FCS end.
+
+Abort. When the abort bit is set on the last beat, the final mPacket ends with
+the abort end in place of the FCS end, so the receiver sees a PHY error. The
+frame counts in its frame counter and in ``EXP_ABORT`` or ``PRE_ABORT``.
+
+Underrun. A data word that needs a client beat is chosen in step c only if that
+beat was taken at an edge up to and including c - 2. Padding and trailer words
+need no beat. When the beat is missing, step c carries an error end in place of
+the word, the rest of the frame is flushed (its stored beats, and its later
+beats as they arrive, up to and including its last beat), and the frame counts
+in its frame counter and in ``EXP_UNDERRUN`` or ``PRE_UNDERRUN``. An underrun in
+a continuation ends the preempted frame the same way.
+
+Length error. In the decision step of the word that a length-error beat would
+fill, an error end goes out instead, and the frame counts in its frame counter
+and in ``EXP_LEN_ERR`` or ``PRE_LEN_ERR``. When that word is data word 1 of a
+continuation, the continuation is W0, W1 and the error end. A frame whose first
+beat is a length-error beat is dropped in the boundary in which it would have
+started. It takes no line word and counts only in its length-error counter. A
+length-error beat with the abort bit set is a length error only.
+
+Verify and respond
+==================
+
+The verify status is one of disabled, initial, verifying, succeeded and failed
+(``STATUS.VSTAT`` values 0 to 4).
+
+* Disabled while ``CTRL.PRE_EN`` is 0 or ``CTRL.VERIFY_DIS`` is 1.
+* Otherwise initial while ``link_up`` is low. When ``link_up`` is high the
+  status goes to verifying and a verify mPacket is requested.
+* Each verify mPacket starts a wait at its decision step v. The wait expires at
+  edge v + ``VERIFY_TIME`` (a value of 0 counts as 1), with the value taken at v.
+  At 10 Gb/s its W0 is taken at edge v + 4, so the wait measured from the line
+  is 4 cycles shorter.
+* A ``vr_respond_rcvd`` pulse sampled while the status is verifying makes it
+  succeeded. This includes a pulse at the expiry edge and one that arrives
+  before the verify mPacket has gone out. A pulse in any other status is
+  ignored.
+* At an expiry the verify count (verify mPackets sent since the status entered
+  verifying) is compared with ``VERIFY_LIMIT``. While it is lower a new verify
+  mPacket is requested, else the status goes to failed. A limit of 0 counts as
+  1.
+* Succeeded and failed hold. ``link_up`` low, ``CTRL.PRE_EN`` cleared or
+  ``CTRL.VERIFY_DIS`` set restarts the process from initial (or disabled) and
+  drops the request, the wait and the verify count. A verify mPacket already
+  being sent completes.
+
+A respond is requested by a ``vr_verify_rcvd`` pulse sampled while
+``CTRL.PRE_EN`` is 1 and ``link_up`` is high. The request is seen by decisions
+from the next cycle on and is cleared when a respond mPacket starts. A pulse
+sampled in the decision step of that start sets it again, so one more respond
+follows. Pulses that arrive while it is set merge into one respond. The request
+is dropped while ``link_up`` is low or ``CTRL.PRE_EN`` is 0. It does not depend
+on ``CTRL.VERIFY_DIS`` or on the verify status.
+
+Neither request starts an mPacket while hold is high or ``CTRL.TX_EN`` is 0.
+They stay pending and go out at a later boundary.
+
+*p_active* is ``CTRL.PRE_EN`` and ``link_up`` and (verify status succeeded or
+``CTRL.VERIFY_DIS``), and reads in ``STATUS.P_ACTIVE``. A cause sampled at edge
+n (a pulse, a change of ``link_up``, an expiry, or a register write that
+completes at edge n) changes the verify status, p_active and the verify request
+so that decisions in cycles up to n use the old state and decisions from cycle
+n + 3 on the new one, and an APB read completing at edge n + 3 or later returns
+the new state. Tests keep their checks outside that window. Note that a new
+preemptable frame also needs ``link_up`` high in its own decision step for
+SMD-S.
+
+Latencies and bounds
+====================
+
+Fixed figures
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - value
+   * - pipeline, decision to line
+     - a word chosen in step s is taken by the PHY at the fourth step after s; at 10 Gb/s it is on the pins in cycle s + 4
+   * - express start on a quiet line, 10 Gb/s
+     - W0 is on the pins in cycle e + 6 and taken at edge e + 6, where e is the edge that took the beat completing the start rule; the line is quiet when every step from cycle e + 2 on is a boundary
+   * - express start on a quiet line, P = 2, 4, 10
+     - W0 is taken at step s4, where s0 is the first step at or after cycle e + 2 and sj the j-th step after s0; this is 4P + 2 to 5P + 1 cycles after e, depending on the strobe phase
+   * - gate event to ``gate_states`` and hold
+     - the new value appears in cycle t + 3, where t is the first cycle in which the sampled ``ptp_time`` is at or past the event time
+   * - hold to a line without preemptable octets
+     - ``HOLD_ADVANCE`` steps, see below
+   * - release to a waiting preemptable W0
+     - ``RELEASE_ADVANCE`` steps, see below
+
+The quiet-line figure at 10 Gb/s is 2 cycles from the client edge to the head
+of the buffer and 4 steps of pipeline. It does not depend on preemptable traffic
+that has ended, on the verify state or on hold.
+
+Express delay bound
+-------------------
+
+With preemption active, an express frame waits only for the mPacket on the line
+when it is offered. Let o = e + 2 be the first cycle in which the frame is
+offered at 10 Gb/s, with no other express frame ahead of it, ``CTRL.TX_EN`` at
+1, and p_active high at the start of the preemptable mPacket being sent. The
+longest wait comes from a fragment that started in step o - 1 (just too early
+to see the offer) and cannot be broken at all. By the break rule a fragment
+started with ``ADD_FRAG`` = A can be broken after its data word w only for
+w >= 15 + 16A and when at least 60 octets follow w, so a remainder R cannot be
+broken exactly when R < 120 + 64A. The longest such remainder is 119 + 64A
+octets, which is 30 + 16A data words, the last with k = 3.
+
+.. list-table:: Worst-case wait, decision steps counted from o
+   :header-rows: 1
+   :widths: 40 60
+
+   * - step
+     - word chosen
+   * - o - 1
+     - W0 of the preemptable fragment
+   * - o
+     - W1
+   * - o + 1 to o + 30 + 16A
+     - data words 1 to 30 + 16A, the last with k = 3 and T0
+   * - o + 31 + 16A
+     - T1 T2 T3, terminate in lane 3
+   * - o + 32 + 16A to o + 34 + 16A
+     - three idle words (gap 13 for d = 1 to 3; with d = 0 the gap is 9 and one step less)
+   * - o + 35 + 16A
+     - express W0
+
+A remainder of 116 + 64A (k = 4) ends one step earlier, and 117 or 118 + 64A
+reach the same step through gaps of 15 and 14. A breakable fragment started in
+step o - 1 ends after data word 15 + 16A and lets the express W0 go in step
+o + 20 + 16A. A verify or respond mPacket started in o - 1 lets it go in step
+o + 20. So the worst case is the unbreakable remainder.
+
+.. list-table:: Express delay bound at 10 Gb/s
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - ``ADD_FRAG``
+     - longest unbreakable remainder (octets)
+     - wait (steps after o)
+     - W0 on the pins, at most (cycles after e)
+   * - 0
+     - 119
+     - 35
+     - 41
+   * - 1
+     - 183
+     - 51
+     - 57
+   * - 2
+     - 247
+     - 67
+     - 73
+   * - 3
+     - 311
+     - 83
+     - 89
+
+At lower rates the wait is the same number of steps, counted from the first
+step at or after cycle e + 2. The bound does not cover an SMD-E frame from the
+preemptable stream, which may be up to 16383 octets, so it holds once p_active
+has been high since before the start of the preemptable mPacket on the line.
+
+HOLD_ADVANCE and RELEASE_ADVANCE
+--------------------------------
+
+The same worst case gives the hold figure. Let h be the first cycle in which
+hold is high, and count steps from the first step at or after h. No preemptable
+mPacket starts from step 0 on, so the worst case is the unbreakable remainder of
+119 + 64A octets started in step -1. Its last octet (T3) is chosen in step
+31 + 16A and taken by the PHY at step 35 + 16A, and its gap ends so that step
+35 + 16A is a boundary. So ``HOLD_ADVANCE`` = 35 + 16A: no preemptable octet is
+taken after step ``HOLD_ADVANCE``, and an express frame offered from that step
+on is chosen at once.
+
+Release needs no waiting for the line, because nothing preemptable is on it.
+Let l be the first cycle in which hold is low. A waiting continuation or
+offered preemptable frame, with no express frame, respond or verify ready and
+the line at a boundary, is chosen in the first step at or after l and taken at
+the fourth step after it. ``RELEASE_ADVANCE`` = 4 for every ``ADD_FRAG``.
+
+.. list-table:: Register values, in steps
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - ``ADD_FRAG``
+     - fragment minimum (data octets + mCRC)
+     - ``HOLD_ADVANCE``
+     - ``RELEASE_ADVANCE``
+   * - 0
+     - 64
+     - 35
+     - 4
+   * - 1
+     - 128
+     - 51
+     - 4
+   * - 2
+     - 192
+     - 67
+     - 4
+   * - 3
+     - 256
+     - 83
+     - 4
+
+Both registers follow the current ``CTRL.ADD_FRAG``. A fragment that started
+with a larger value keeps it, so after lowering ``ADD_FRAG`` the old figure
+holds until that fragment has ended.
+
+Example. A Set-And-Hold-MAC entry starts at time T, and t is the first cycle
+in which ``ptp_time`` is at or past T. Hold is high from cycle t + 3. At
+10 Gb/s with ``ADD_FRAG`` = 0 the last preemptable octet is on the pins no later
+than cycle t + 38, and an express frame offered from cycle t + 38 on has its W0
+on the pins 4 cycles after it is offered. At a lower rate the first step at or
+after t + 3 comes up to P - 1 cycles later, and each step is P cycles.
+
+Gate control list
+=================
+
+Lists and entries
+-----------------
+
+The block runs an IEEE 802.1Qbv gate control list from ``ptp_time``. An entry
+holds an operation, eight gate states and an interval in ns.
+
+.. list-table:: Operations
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - op
+     - 802.1Qbv name
+     - effect at the entry start
+   * - 0
+     - SetGateStates
+     - ``gate_states`` = the entry's states; hold unchanged
+   * - 1
+     - Set-And-Hold-MAC
+     - ``gate_states`` = the entry's states; hold asserted
+   * - 2
+     - Set-And-Release-MAC
+     - ``gate_states`` = the entry's states; hold released
+   * - 3
+     - none
+     - refused at the write with ``pslverr``
+
+There are two lists of 32 entries. Software writes the *admin* list through the
+list window (entry i at 0x200 + 8i, word 0 ``{op[9:8], states[7:0]}``, word 1
+the interval) together with ``ADMIN_BASE_NS``, ``ADMIN_BASE_SEC``,
+``ADMIN_CYCLE_TIME`` and ``ADMIN_LIST_LEN``, and commits them. A write of one
+word keeps the other word of its entry. Intervals and the cycle time must lie
+within 64 to 999,999,999 ns, the base nanoseconds below 10^9 and the list
+length within 1 to 32, and a write outside these limits is refused. The 64 ns
+minimum covers the engine's pipeline from one event to the next. The admin list
+holds undefined values after reset until it is written, so software writes
+entries 0 to ``ADMIN_LIST_LEN`` - 1 before the first commit.
+
+Commit and switch time
+----------------------
+
+Writing 1 to ``CMD.COMMIT`` at edge w commits the admin configuration when the
+gate is enabled and nothing is pending or being copied. Otherwise the commit is
+refused: the write gets ``pslverr``, ``COMMIT_REFUSED`` counts and
+``STATUS.CONFIG_ERR`` is set. After an accepted commit ``STATUS.PENDING`` reads
+1 from the next access on, and the admin list, times and length stay frozen
+until the copy after the switch has ended.
+
+Let now be ``ptp_time`` sampled at edge w + 1 and M = now + 2,000 ns. The
+switch time S is the admin base time B when B > M. Otherwise it is
+B + N x cycle time with the smallest N for which S > M, as the list config
+machine of 802.1Qbv does. All times are ``{seconds, nanoseconds}`` compared as
+one number, with nanoseconds carried into seconds at 10^9.
+
+Example. B = {0 s, 0 ns} and a cycle time of 250,000 ns are committed at
+now = {1,700,000,000 s, 123,456,789 ns}. M is {1,700,000,000 s,
+123,458,789 ns}. Whole seconds are multiples of the cycle time, so the time from
+B to M leaves a remainder of 123,458,789 mod 250,000 = 208,789 ns, and S =
+M - 208,789 + 250,000 = {1,700,000,000 s, 123,500,000 ns}. A base time of
+now + 1,000 ns with a cycle time of 1,000,000 ns gives S = base + 1,000,000 ns,
+and a base exactly at M also moves by one cycle time.
+
+At the switch, the first cycle t in which ``ptp_time`` is at or past S, the
+committed list becomes the operating list and its cycle starts with entry 0.
+The running cycle of the old list is cut wherever it is. From cycle t + 3,
+``gate_states`` and hold follow entry 0, ``STATUS.ENTRY`` is 0,
+``STATUS.OPER_BANK`` has toggled, the ``OPER_*`` registers show the new
+configuration with S as the base time, ``STATUS.PENDING`` is 0 and
+``STATUS.COPY_BUSY`` is 1. There is no cycle between a commit and the end of
+its copy in which both ``PENDING`` and ``COPY_BUSY`` are 0.
+
+Copy-back
+---------
+
+After the switch the block copies the whole operating list (32 entries) into
+the admin list, so that the admin list reads back what was committed and a
+commit that changes only the base time installs the same list again.
+``STATUS.COPY_BUSY`` falls within 64 cycles after cycle t + 3. While it is 1,
+writes to ``ADMIN_BASE_NS``, ``ADMIN_BASE_SEC``, ``ADMIN_CYCLE_TIME`` and
+``ADMIN_LIST_LEN``, list reads, list writes and commits are refused with
+``pslverr``. While a commit is pending the same writes and commits are
+refused, and list reads are allowed. ``GATE_CTRL`` can be written at any time.
+
+Running the list
+----------------
+
+Cycle k of the operating list starts at C(k) = S + k x cycle time. Entry 0
+starts at C(k), and entry i at the end of entry i - 1, that is C(k) plus the
+intervals of entries 0 to i - 1, for i below ``OPER_LIST_LEN``. An entry that
+would run past C(k + 1) is cut there, and entries that would start at or after
+C(k + 1) do not start in cycle k. When the intervals add up to less than the
+cycle time, the last entry's states and hold stay until C(k + 1).
+
+Each entry start is an *event*. Its states and hold appear in cycle t + 3,
+where t is the first cycle in which the sampled ``ptp_time`` is at or past the
+event time, and ``STATUS.ENTRY`` shows its index. Events closer together than
+that allows (an entry cut short by the cycle end, or a switch just after an
+event of the old list) all take effect, in time order. When two would take
+effect in the same cycle, the later one takes effect one cycle after the
+earlier one. ``HOLD`` counts every rise of hold.
+
+``ptp_time`` may jump. After a jump back, the next event waits until
+``ptp_time`` reaches it again. After a jump forward, the events passed take
+effect one after another in time order, at least one every 20 cycles, until
+the engine has caught up, and the list runs on time from then on.
+
+Gate disable
+------------
+
+``GATE_CTRL.GATE_EN`` is 0 after reset. While it is 0, ``gate_states`` is
+``GATE_CTRL.ADMIN_GATE_STATES``, hold is low, and commits are refused. Clearing
+it drops a pending commit (``STATUS.PENDING`` falls) and stops the operating
+list, whose configuration stays readable in the ``OPER_*`` registers. A copy
+that is running completes. A write to ``GATE_CTRL`` that completes at edge w
+shows on ``gate_states`` and hold from cycle w + 3 at the latest, and not
+before cycle w + 1. When the gate is enabled again, ``gate_states`` stays
+``ADMIN_GATE_STATES`` and hold stays low until a commit switches.
+
+Registers
+=========
+
+The APB3 slave has no wait states: ``pready`` is high whenever the block is out
+of reset. ``paddr[1:0]`` is ignored, ``prdata`` is 0 outside a read, and
+reserved bits read 0 and ignore writes. A write takes effect at the edge that
+completes it, and a write that gets ``pslverr`` changes nothing, apart from the
+count and flag of a refused commit.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 22 10 14 44
+
+   * - address
+     - name
+     - access
+     - reset
+     - contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4D4D5401
+     - block identifier
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0x00000003
+     - bit 0 ``TX_EN``, bit 1 ``PRE_EN``, bit 2 ``VERIFY_DIS``, bits 5:4 ``ADD_FRAG`` (addFragSize 0 to 3)
+   * - 0x008
+     - ``CMD``
+     - WO
+     - 0
+     - writing 1 to bit 0 (``CNT_CLEAR``) clears every counter, to bit 1 (``COMMIT``) commits the admin gate configuration; reads 0
+   * - 0x00C
+     - ``VERIFY_TIME``
+     - RW
+     - 3,125,000
+     - bits 25:0, verify wait in clock cycles (reset 10 ms)
+   * - 0x010
+     - ``VERIFY_LIMIT``
+     - RW
+     - 3
+     - bits 7:0, verify mPackets sent before failing
+   * - 0x014
+     - ``START_WORDS``
+     - RW
+     - 0x00000802
+     - bits 4:0 express, bits 12:8 preemptable, beats of the start rule, 1 to 31 each
+   * - 0x018
+     - ``STATUS``
+     - RO, W1C
+     - see fields
+     - bits 2:0 ``VSTAT``, bit 3 ``P_ACTIVE``, bit 4 ``HOLD``, bit 5 ``LINK_UP``, bit 6 ``PENDING``, bit 7 ``CONFIG_ERR`` (W1C), bit 8 ``OPER_BANK``, bits 13:9 ``ENTRY``, bit 14 ``COPY_BUSY``
+   * - 0x01C
+     - ``HOLD_ADVANCE``
+     - RO
+     - 35
+     - bits 7:0, steps, for the current ``ADD_FRAG``
+   * - 0x020
+     - ``RELEASE_ADVANCE``
+     - RO
+     - 4
+     - bits 7:0, steps
+   * - 0x040
+     - ``GATE_CTRL``
+     - RW
+     - 0x0000FF00
+     - bit 0 ``GATE_EN``, bits 15:8 ``ADMIN_GATE_STATES``
+   * - 0x044
+     - ``ADMIN_BASE_NS``
+     - RW
+     - 0
+     - bits 29:0, nanoseconds of the admin base time, below 10^9
+   * - 0x048
+     - ``ADMIN_BASE_SEC``
+     - RW
+     - 0
+     - seconds of the admin base time
+   * - 0x04C
+     - ``ADMIN_CYCLE_TIME``
+     - RW
+     - 1,000,000
+     - bits 29:0, ns, 64 to 999,999,999
+   * - 0x050
+     - ``ADMIN_LIST_LEN``
+     - RW
+     - 1
+     - bits 5:0, entries, 1 to 32
+   * - 0x054
+     - ``OPER_BASE_NS``
+     - RO
+     - 0
+     - nanoseconds of the switch time in use
+   * - 0x058
+     - ``OPER_BASE_SEC``
+     - RO
+     - 0
+     - seconds of the switch time in use
+   * - 0x05C
+     - ``OPER_CYCLE_TIME``
+     - RO
+     - 0
+     - cycle time in use, ns
+   * - 0x060
+     - ``OPER_LIST_LEN``
+     - RO
+     - 0
+     - list length in use
+   * - 0x100 + 4i
+     - counter i
+     - RO
+     - 0
+     - see Counters, i = 0 to 14
+   * - 0x200 + 8i
+     - admin entry i, word 0
+     - RW
+     - undefined
+     - bits 7:0 gate states, bits 9:8 op; i = 0 to 31
+   * - 0x204 + 8i
+     - admin entry i, word 1
+     - RW
+     - undefined
+     - interval in ns, 64 to 999,999,999
+
+``STATUS`` after reset reads ``VSTAT`` initial (1) with the reset ``CTRL``,
+``LINK_UP`` as the port, and 0 in every other field. ``ENTRY`` and
+``OPER_BANK`` describe the operating list. ``CMD`` is write-only: a read returns
+0 without error. ``CONFIG_ERR`` is set by a refused commit and cleared by
+writing 1. A set and a clear in the same cycle leave it set.
+
+.. list-table:: Accesses that get ``pslverr``
+   :header-rows: 1
+   :widths: 45 55
+
+   * - access
+     - condition
+   * - read or write
+     - unmapped address (a read returns 0)
+   * - write
+     - ``ID``, ``HOLD_ADVANCE``, ``RELEASE_ADVANCE``, ``OPER_*`` or a counter
+   * - write ``START_WORDS``
+     - either field is 0
+   * - write ``ADMIN_BASE_NS``
+     - the written 32-bit value is 10^9 or more
+   * - write ``ADMIN_CYCLE_TIME``, list word 1
+     - the written 32-bit value is outside 64 to 999,999,999
+   * - write ``ADMIN_LIST_LEN``
+     - the written 32-bit value is outside 1 to 32
+   * - write list word 0
+     - bits 9:8 are 3
+   * - write ``ADMIN_BASE_NS``, ``ADMIN_BASE_SEC``, ``ADMIN_CYCLE_TIME``, ``ADMIN_LIST_LEN`` or a list word
+     - ``PENDING`` or ``COPY_BUSY`` is 1
+   * - read a list word
+     - ``COPY_BUSY`` is 1 (returns 0)
+   * - write ``CMD`` with bit 1 set
+     - ``GATE_EN`` is 0, or ``PENDING`` or ``COPY_BUSY`` is 1; ``COMMIT_REFUSED`` counts, ``CONFIG_ERR`` is set, and a ``CNT_CLEAR`` in the same write is not done
+
+Configuration changes. A ``CTRL`` write that completes at edge w applies
+``TX_EN`` and ``ADD_FRAG`` to every decision from cycle w + 1 on, and
+``PRE_EN`` and ``VERIFY_DIS`` through p_active as stated under Verify and
+respond. ``HOLD_ADVANCE`` reads the figure of the new ``ADD_FRAG`` from the
+next access. A ``START_WORDS`` write applies to start rules evaluated from
+cycle w + 3 on and never to those before cycle w + 1. ``VERIFY_TIME`` is taken
+at each verify start and ``VERIFY_LIMIT`` at each expiry.
+
+Counters
+--------
+
+Every counter is 32 bits, read-only, and wraps. Writing 1 to ``CMD`` bit 0
+clears them all at the edge that completes the write. Events in the same cycle
+as the clear are counted after it. A counter shows its event no later than 16
+cycles after the PHY has taken the last word of the mPacket concerned (its
+terminate word), after the drop of a frame, the rise of hold or the refused
+commit, and never before the decision step of that mPacket's W0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 22 62
+
+   * - i
+     - address
+     - name
+     - counts
+   * - 0
+     - 0x100
+     - ``EXP_FRAMES``
+     - express frames sent, at their end, whatever the end
+   * - 1
+     - 0x104
+     - ``PRE_WHOLE``
+     - preemptable frames sent in one mPacket (SMD-E, or SMD-S never broken), whatever the end, abandoned ones included
+   * - 2
+     - 0x108
+     - ``PRE_PREEMPTED``
+     - preemptable frames broken at least once, at their end, abandoned ones included
+   * - 3
+     - 0x10C
+     - ``FRAG``
+     - continuation mPackets (aMACMergeFragCountTx)
+   * - 4
+     - 0x110
+     - ``HOLD``
+     - rises of hold (aMACMergeHoldCount)
+   * - 5
+     - 0x114
+     - ``VERIFY``
+     - verify mPackets sent
+   * - 6
+     - 0x118
+     - ``RESPOND``
+     - respond mPackets sent
+   * - 7
+     - 0x11C
+     - ``EXP_UNDERRUN``
+     - express frames ended by an underrun
+   * - 8
+     - 0x120
+     - ``PRE_UNDERRUN``
+     - preemptable frames ended by an underrun
+   * - 9
+     - 0x124
+     - ``EXP_LEN_ERR``
+     - express frames with a length-error beat, sent in part or dropped
+   * - 10
+     - 0x128
+     - ``PRE_LEN_ERR``
+     - preemptable frames with a length-error beat, sent in part or dropped
+   * - 11
+     - 0x12C
+     - ``EXP_ABORT``
+     - express frames ended with the abort end
+   * - 12
+     - 0x130
+     - ``PRE_ABORT``
+     - preemptable frames ended with the abort end
+   * - 13
+     - 0x134
+     - ``COMMIT_REFUSED``
+     - refused commits
+   * - 14
+     - 0x138
+     - ``PRE_ABANDONED``
+     - preemptable frames abandoned at link loss
+
+A frame counts once in exactly one of ``EXP_FRAMES``, ``PRE_WHOLE`` and
+``PRE_PREEMPTED`` when its W0 went out. A frame dropped at its first beat
+counts only in its length-error counter.
+
+Reset
+=====
+
+``rst_n`` resets the whole block asynchronously and is released inside the
+block through a two-stage synchronizer. Let edge r be the first rising edge of
+``clk`` at which ``rst_n`` is sampled high. The logic leaves reset after edge
+r + 1. ``s_exp_tready`` and ``s_pre_tready`` come from registers, so they rise
+in cycle r + 3 and the first client beat is taken at edge r + 3. ``pready``
+rises after edge r + 1, so the first APB access to complete is one whose access
+phase is sampled at edge r + 2. A master that starts its setup phase in the
+first cycle after reset (sampled at edge r + 2) completes at edge r + 3.
+
+From the fall of ``rst_n`` up to edge r + 1 the line carries idle words (the
+output register is reset to idle, so an mPacket being sent stops at once and
+the link partner sees it end with an idle), ``s_exp_tready``, ``s_pre_tready``,
+``pready`` and ``pslverr`` are low, ``prdata`` is 0 and ``gate_states`` is
+0xFF, the reset value of ``ADMIN_GATE_STATES``. A reset discards every frame in
+flight and the contents of both buffers, a preempted frame, the verify and
+respond requests and the wait, the verify status, the frame count, the deficit
+idle count, the gate schedule (operating and pending) and the counters and
+registers, which return to their reset values. The admin list becomes
+undefined. ``rst_n`` is also the reset of the two AXI4-Stream clients, which
+drop a frame cut by the reset.
+
+With the reset ``CTRL`` and ``link_up`` high, the verify status goes to
+verifying and a verify mPacket is the first mPacket after reset.
+
+Where requests meet
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - case
+     - outcome
+   * - commit while a commit is pending
+     - refused: ``pslverr``, ``COMMIT_REFUSED`` counts, ``CONFIG_ERR`` set; the pending configuration stays
+   * - commit during the copy-back
+     - refused as above
+   * - commit with the gate disabled
+     - refused as above
+   * - admin time, list length or list write during the copy-back or while pending
+     - ``pslverr``, nothing written
+   * - list read during the copy-back
+     - ``pslverr``, reads 0
+   * - ``GATE_EN`` cleared while a commit is pending
+     - the commit is dropped and ``PENDING`` falls
+   * - ``GATE_EN`` cleared during the copy-back
+     - the copy completes; ``gate_states`` goes to ``ADMIN_GATE_STATES``
+   * - a switch time just after an event of the old list
+     - both take effect in time order, the second at least one cycle after the first
+   * - hold and an express offer in the same cycle
+     - either one breaks a breakable fragment at the first word that meets rules 2 and 3; the express frame starts at the next boundary, since hold does not bar it
+   * - hold rises in the decision step of a preemptable W0, verify or respond W0
+     - that mPacket does not start
+   * - express offer and respond request at one boundary
+     - the express frame starts; the respond starts at the next boundary at which no express frame is offered
+   * - respond and verify requests at one boundary
+     - the respond starts first
+   * - ``vr_verify_rcvd`` in the decision step of a respond W0
+     - the request is set again and one more respond follows
+   * - ``vr_verify_rcvd`` pulses while a respond is requested
+     - one respond
+   * - ``vr_respond_rcvd`` at the edge at which the verify wait expires
+     - succeeded
+   * - ``PRE_EN`` cleared while a frame is preempted
+     - the frame is completed with continuations, which are not breakable; later preemptable frames go out with SMD-E; the verify status is disabled and a respond request is dropped
+   * - ``link_up`` low inside a fragment
+     - the fragment ends with an error end unless its last data word was chosen; the frame is abandoned and flushed, ``PRE_ABANDONED`` counts
+   * - ``link_up`` low in the same step as an underrun or a length-error beat of that frame
+     - abandoned; only ``PRE_ABANDONED`` and the frame counter count
+   * - ``link_up`` low inside a verify or respond mPacket
+     - the mPacket completes; the verify status goes to initial and a new verify follows when ``link_up`` is high again; a respond request is dropped
+   * - ``link_up`` low inside an express or SMD-E frame
+     - no effect on that frame
+   * - ``TX_EN`` cleared inside an mPacket
+     - the mPacket completes, and a breakable fragment can still be broken by the break rule; nothing new starts until ``TX_EN`` is set
+   * - ``ADD_FRAG`` written inside a fragment
+     - the fragment keeps the value taken at its start
+   * - a frame dropped at its first beat and an mPacket of another kind at one boundary
+     - the drop takes no line word; the other mPacket starts in the same step or the next one (order free)
+   * - counter clear and a counter event in the same cycle
+     - the event counts after the clear
+   * - ``CONFIG_ERR`` set and write-1 clear in the same cycle
+     - the bit stays set
+   * - frames on the express and preemptable streams
+     - the order on the line is set by the priority at each boundary and by the break rule
