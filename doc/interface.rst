@@ -970,10 +970,10 @@ Words and rates
 
 The PHY takes a word in every cycle in which ``xgmii_tx_dv`` is high. At
 10 Gb/s the strobe is always high. At 5, 2.5 and 1 Gb/s it is high in one cycle
-out of every P = 2, 4 and 10, with any phase. ``xgmii_txd`` and ``xgmii_txc``
-change only at an edge at which the strobe is sampled high, so every word is
-taken exactly once. A cycle in which the strobe is high is a *step*, and line
-time here is counted in steps (words).
+out of every P = 2, 4 and 10, with a constant period and any phase.
+``xgmii_txd`` and ``xgmii_txc`` change only at an edge at which the strobe is
+sampled high, so every word is taken exactly once. A cycle in which the strobe
+is high is a *step*, and line time here is counted in steps (words).
 
 Every word on the line is chosen in a step, its *decision step*, and taken by
 the PHY at the fourth step after it. At 10 Gb/s a word chosen in cycle c is on
@@ -1038,9 +1038,10 @@ SMD-S0 to S3 are 0xE6, 0x4C, 0x7F, 0xB3, SMD-C0 to C3 are 0x61, 0x52, 0x9E,
 0x2A, and frag count 0 to 3 is sent as 0xE6, 0x4C, 0x7F, 0xB3.
 
 Data words carry the frame's octets in order from lane 0 of the word after W1,
-four per word, so data word j holds octets 4j - 4 to 4j - 1 of the frame (padding
-included, see Padding), or of the fragment for a continuation. Every data word
-but the last of an mPacket carries four octets. The last carries k = 1 to 4.
+four per word, so data word j holds octets 4j - 4 to 4j - 1 of the frame
+(padding included, see Padding), or of the fragment for a continuation. Every
+data word but the last of an mPacket carries four octets. The last carries
+k = 1 to 4.
 
 The trailer is computed as in the receive part. For a frame of data octets D
 (padded), c = crc32(D) in zlib form and the FCS octets are c[7:0], c[15:8],
@@ -1226,13 +1227,15 @@ first continuation of the frame and advances modulo 4 with each one. The frame
 count, the frag count and the data continue across fragments whatever other
 mPackets come in between.
 
-Break rule. A fragment is *breakable* when p_active was high at its start. In the
-decision step of a breakable fragment's data word w, w becomes the fragment's
-last data word, with an mCRC end, when all of these hold in that cycle:
+Break rule. A fragment is *breakable* when p_active was high at its start. In
+the decision step of a breakable fragment's data word w, w becomes the
+fragment's last data word, with an mCRC end, when all of these hold in that
+cycle:
 
 1. an express frame is offered, or hold is high;
 2. F + 4 >= 60 + 64 x A, where F is the number of data octets the fragment
-   carried before w and A is the ``ADD_FRAG`` value taken at the fragment's start;
+   carried before w and A is the ``ADD_FRAG`` value taken at the fragment's
+   start;
 3. L' - N - 4 >= 60, where N is the number of the frame's data octets sent
    before w in all its fragments and L' = max(L, 60) is the padded length.
 
@@ -1245,7 +1248,7 @@ fragment can be broken only after its data word 15 + 16 x A.
 Example, A = 0. A preemptable frame of L = 130 sent as SMD-S0 can be broken
 after data word 15, 16 or 17 (60, 64 or 68 octets sent, 70, 66 or 62 to
 follow) and no later. If an express frame is offered in the decision step of
-word 16, word 16 ends the fragment. The mCRC word follows (lane 0 to 3), then
+word 16, word 16 ends the fragment. The next word carries the mCRC, then come
 the terminate word and two idle words, and the express W0 is chosen 5 steps
 after word 16. When the express frame has ended and its gap is over, the
 continuation SMD-C0 with frag count 0 (W1 = 0xE6615555) carries octets 64 to
@@ -1269,9 +1272,10 @@ started with SMD-S and has not ended is *abandoned*:
 
 ``PRE_ABANDONED`` counts each abandoned frame once. It also counts in
 ``PRE_PREEMPTED`` when it had been broken at least once and in ``PRE_WHOLE``
-otherwise. ``link_up`` does not affect express frames, SMD-E frames, or verify
-and respond mPackets, which are completed and keep being sent while the link is
-down.
+otherwise. No continuation starts in a step in which ``link_up`` is low, since
+the frame is abandoned instead. ``link_up`` does not affect express frames and
+SMD-E frames, which keep being sent while the link is down, nor a verify or
+respond mPacket already being sent.
 
 Hold and release
 ----------------
@@ -1327,17 +1331,17 @@ The verify status is one of disabled, initial, verifying, succeeded and failed
 * Otherwise initial while ``link_up`` is low. When ``link_up`` is high the
   status goes to verifying and a verify mPacket is requested.
 * Each verify mPacket starts a wait at its decision step v. The wait expires at
-  edge v + ``VERIFY_TIME`` (a value of 0 counts as 1), with the value taken at v.
-  At 10 Gb/s its W0 is taken at edge v + 4, so the wait measured from the line
-  is 4 cycles shorter.
+  edge v + ``VERIFY_TIME`` (a value of 0 counts as 1), with the value taken at
+  v. At 10 Gb/s its W0 is taken at edge v + 4, so the wait measured from the
+  line is 4 cycles shorter.
 * A ``vr_respond_rcvd`` pulse sampled while the status is verifying makes it
   succeeded. This includes a pulse at the expiry edge and one that arrives
   before the verify mPacket has gone out. A pulse in any other status is
   ignored.
 * At an expiry the verify count (verify mPackets sent since the status entered
   verifying) is compared with ``VERIFY_LIMIT``. While it is lower a new verify
-  mPacket is requested, else the status goes to failed. A limit of 0 counts as
-  1.
+  mPacket is requested, else the status goes to failed. A limit of 0 counts
+  as 1.
 * Succeeded and failed hold. ``link_up`` low, ``CTRL.PRE_EN`` cleared or
   ``CTRL.VERIFY_DIS`` set restarts the process from initial (or disabled) and
   drops the request, the wait and the verify count. A verify mPacket already
@@ -1356,13 +1360,13 @@ They stay pending and go out at a later boundary.
 
 *p_active* is ``CTRL.PRE_EN`` and ``link_up`` and (verify status succeeded or
 ``CTRL.VERIFY_DIS``), and reads in ``STATUS.P_ACTIVE``. A cause sampled at edge
-n (a pulse, a change of ``link_up``, an expiry, or a register write that
-completes at edge n) changes the verify status, p_active and the verify request
-so that decisions in cycles up to n use the old state and decisions from cycle
-n + 3 on the new one, and an APB read completing at edge n + 3 or later returns
-the new state. Tests keep their checks outside that window. Note that a new
-preemptable frame also needs ``link_up`` high in its own decision step for
-SMD-S.
+n (a ``vr_respond_rcvd`` pulse, a change of ``link_up``, an expiry, or a
+register write that completes at edge n) changes the verify status, p_active and
+the verify request so that decisions in cycles up to n use the old state and
+decisions from cycle n + 3 on the new one, and an APB read completing at
+edge n + 3 or later returns the new state. Tests keep their checks outside that
+window. Note that a new preemptable frame also needs ``link_up`` high in its own
+decision step for SMD-S.
 
 Latencies and bounds
 ====================
@@ -1479,6 +1483,8 @@ Let l be the first cycle in which hold is low. A waiting continuation or
 offered preemptable frame, with no express frame, respond or verify ready and
 the line at a boundary, is chosen in the first step at or after l and taken at
 the fourth step after it. ``RELEASE_ADVANCE`` = 4 for every ``ADD_FRAG``.
+Like the express bound, both figures hold when p_active was high at the start
+of the preemptable mPacket on the line.
 
 .. list-table:: Register values, in steps
    :header-rows: 1
@@ -1512,9 +1518,10 @@ holds until that fragment has ended.
 Example. A Set-And-Hold-MAC entry starts at time T, and t is the first cycle
 in which ``ptp_time`` is at or past T. Hold is high from cycle t + 3. At
 10 Gb/s with ``ADD_FRAG`` = 0 the last preemptable octet is on the pins no later
-than cycle t + 38, and an express frame offered from cycle t + 38 on has its W0
-on the pins 4 cycles after it is offered. At a lower rate the first step at or
-after t + 3 comes up to P - 1 cycles later, and each step is P cycles.
+than cycle t + 38, and an express frame offered from cycle t + 38 on, with no
+other express frame ahead of it, has its W0 on the pins 4 cycles after it is
+offered. At a lower rate the first step at or after t + 3 comes up to P - 1
+cycles later, and each step is P cycles.
 
 Gate control list
 =================
@@ -1613,11 +1620,12 @@ cycle time, the last entry's states and hold stay until C(k + 1).
 
 Each entry start is an *event*. Its states and hold appear in cycle t + 3,
 where t is the first cycle in which the sampled ``ptp_time`` is at or past the
-event time, and ``STATUS.ENTRY`` shows its index. Events closer together than
-that allows (an entry cut short by the cycle end, or a switch just after an
-event of the old list) all take effect, in time order. When two would take
-effect in the same cycle, the later one takes effect one cycle after the
-earlier one. ``HOLD`` counts every rise of hold.
+event time, and ``STATUS.ENTRY`` shows its index. Events very close together
+(an entry cut short by the cycle end, or a switch just after an event of the
+old list) all take effect, in time order. An event whose cycle t + 3 is already
+taken by an earlier event takes effect in the next cycle that is free. Events
+of the old list at or after the switch time never take effect. ``HOLD`` counts
+every rise of hold.
 
 ``ptp_time`` may jump. After a jump back, the next event waits until
 ``ptp_time`` reaches it again. After a jump forward, the events passed take
@@ -1760,8 +1768,9 @@ count and flag of a refused commit.
      - undefined
      - interval in ns, 64 to 999,999,999
 
-``STATUS`` after reset reads ``VSTAT`` initial (1) with the reset ``CTRL``,
-``LINK_UP`` as the port, and 0 in every other field. ``ENTRY`` and
+After reset ``STATUS`` reads 0 in every field but two. ``LINK_UP`` follows the
+port, and ``VSTAT`` is initial (1) with the reset ``CTRL`` until ``link_up`` is
+seen high. ``ENTRY`` and
 ``OPER_BANK`` describe the operating list. ``CMD`` is write-only: a read returns
 0 without error. ``CONFIG_ERR`` is set by a refused commit and cleared by
 writing 1. A set and a clear in the same cycle leave it set.
