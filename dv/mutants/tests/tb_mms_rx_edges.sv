@@ -1,4 +1,5 @@
-// Directed top-level cases at the edges of the fault status hold and the length check
+// Directed top-level cases at the edges of the fault status hold, the length check and the
+// timestamp wrap
 
 module tb_mms_rx_edges;
 
@@ -87,6 +88,14 @@ module tb_mms_rx_edges;
   int                  pre_frame_octets[         $];
   bit           [ 7:0] pre_frame_status[         $];
 
+  // Express frames seen, timestamp and status
+  bit           [63:0] exp_frame_time  [         $];
+  bit           [ 7:0] exp_frame_status[         $];
+
+  // ptp_time holds ptp_value while ptp_hold is set
+  bit                  ptp_hold;
+  bit           [63:0] ptp_value;
+
   task automatic check(bit ok, string what);
     if (!ok) begin
       failed++;
@@ -100,7 +109,7 @@ module tb_mms_rx_edges;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    ptp_time <= ptp_time + 64'd3;
+    ptp_time <= ptp_hold ? ptp_value : ptp_time + 64'd3;
     if (cycle > CYCLE_LIMIT) begin
       $error("edges: watchdog fired after %0d cycles", cycle);
       $finish;
@@ -126,6 +135,14 @@ module tb_mms_rx_edges;
         pre_frame_status.push_back(m_pre_tuser[TUSER_STATUS_LSB+:STATUS_W]);
         pre_octets = 0;
       end
+    end
+  end
+
+  // Express sink, always ready
+  always @(posedge clk) begin
+    if (rst_n && m_exp_tvalid && m_exp_tlast) begin
+      exp_frame_time.push_back(m_exp_tuser[TUSER_W-1:STATUS_W]);
+      exp_frame_status.push_back(m_exp_tuser[TUSER_STATUS_LSB+:STATUS_W]);
     end
   end
 
@@ -238,6 +255,41 @@ module tb_mms_rx_edges;
     check(count == 1, $sformatf("PRE_OVERSIZE reads %0d, expected 1", count));
   endtask
 
+  // The specification's two examples: ptp_time {5, 999 999 990} with TS_OFFSET 25
+  // gives {6, 15}, and with TS_OFFSET -999 999 995 gives {4, 999 999 995}
+  task automatic timestamp_wrap();
+    int signed offsets[2] = '{25, -999_999_995};
+    bit [63:0] expected[2] = '{{32'd6, 32'd15}, {32'd4, 32'd999_999_995}};
+    int unsigned crc;
+    reg_write(REG_MAX_LEN, 32'd1522);
+    ptp_value = {32'd5, 32'd999_999_990};
+    ptp_hold  = 1'b1;
+    foreach (offsets[i]) begin
+      reg_write(REG_TS_OFFSET, offsets[i]);
+      exp_frame_time.delete();
+      exp_frame_status.delete();
+      fill_payload(60);
+      crc = mms_crc32(0, payload, 60);
+      send_mpacket(C99_SMD_E, 60, crc);
+      wait_line_idle(40);
+      check(exp_frame_time.size() == 1, $sformatf(
+            "%0d express frames at TS_OFFSET %0d, expected 1", exp_frame_time.size(), offsets[i]));
+      if (exp_frame_time.size() == 1) begin
+        check(exp_frame_status[0] == (8'd1 << ST_GOOD), $sformatf(
+              "express status 0x%02x at TS_OFFSET %0d", exp_frame_status[0], offsets[i]));
+        check(exp_frame_time[0] == expected[i], $sformatf(
+              "timestamp {%0d, %0d} at TS_OFFSET %0d, expected {%0d, %0d}",
+              exp_frame_time[0][63:32],
+              exp_frame_time[0][31:0],
+              offsets[i],
+              expected[i][63:32],
+              expected[i][31:0]
+              ));
+      end
+    end
+    ptp_hold = 1'b0;
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -245,6 +297,8 @@ module tb_mms_rx_edges;
     cycle       = 0;
     pre_octets  = 0;
     ptp_time    = 64'd0;
+    ptp_hold    = 1'b0;
+    ptp_value   = 64'd0;
     xgmii_rx_dv = 1'b1;
     xgmii_rxc   = 4'hF;
     xgmii_rxd   = IDLE_WORD;
@@ -260,6 +314,7 @@ module tb_mms_rx_edges;
 
     fault_hold();
     oversize_at_abort();
+    timestamp_wrap();
 
     $display("edges: %0d checks failed", failed);
     if (failed != 0) $error("edges: FAILED");
