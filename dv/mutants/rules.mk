@@ -16,12 +16,9 @@ $(MUTANT_DPI): dv/tb/dpi/mms_crc_dpi.c
 	@mkdir -p $(dir $@)
 	gcc -O2 -fPIC -shared -I$(MUTANT_VLTSTD) -o $@ $< -lz
 
-TESTS += test-mutants-crc-stale test-mutants-edges
+TESTS += test-mutants-edges
 
-.PHONY: test-mutants-crc-stale test-mutants-edges mutants
-
-test-mutants-crc-stale: $(MUTANT_DPI)
-	$(call sim_run,$(MUTANT_DIR)/tests/crc_stale.f,tb_mms_crc_stale,1,$(MUTANT_DPI),+seed=1)
+.PHONY: test-mutants-edges mutants
 
 test-mutants-edges: $(MUTANT_DPI)
 	$(call sim_run,$(MUTANT_DIR)/tests/edges.f,tb_mms_rx_edges,1,$(MUTANT_DPI),+seed=1)

@@ -21,6 +21,8 @@ module tb_mms_crc;
   localparam int TRAILER_FCS = 0;
   localparam int TRAILER_MCRC = 1;
   localparam int TRAILER_BAD = 2;
+  // The previous express frame's CRC run continued over the last data word only
+  localparam int TRAILER_STALE = 3;
 
   typedef struct {
     bit        in;
@@ -125,6 +127,7 @@ module tb_mms_crc;
   bit           pkt_bad        [int];
   bit           pkt_ended      [int];
   int unsigned  pre_run;
+  int unsigned  express_run;
   int           pkt_count;
   int           spurious;
   int           printed;
@@ -144,6 +147,7 @@ module tb_mms_crc;
 
   // Fixed size because Verilator passes no dynamic array to an open-array import
   byte unsigned crc_buf        [MAX_DATA];
+  byte unsigned tail_buf       [       4];
 
   // Helpers
   function automatic int rnd(int lo, int hi);
@@ -236,6 +240,7 @@ module tb_mms_crc;
     int unsigned        run_sent;
     int unsigned        run_seen;
     int unsigned        trailer;
+    int                 tail_len;
     bit           [1:0] verdict;
     exp_end_t           end_event;
     id       = pkt_count++;
@@ -272,6 +277,11 @@ module tb_mms_crc;
       case (trailer_kind)
         TRAILER_FCS:  trailer = run_sent;
         TRAILER_MCRC: trailer = run_sent ^ C99_MCRC_MASK;
+        TRAILER_STALE: begin
+          tail_len = data_len - 4 * ((data_len - 1) / 4);
+          for (int i = 0; i < tail_len; i++) tail_buf[i] = crc_buf[data_len-tail_len+i];
+          trailer = mms_crc32(express_run, tail_buf, tail_len);
+        end
         default:      trailer = run_sent ^ (32'd1 << rnd(0, 31)) ^ ($urandom & $urandom & $urandom);
       endcase
       if (corrupt_data && data_len > 0) begin
@@ -284,6 +294,7 @@ module tb_mms_crc;
       else if (trailer == (run_seen ^ C99_MCRC_MASK)) verdict = VERDICT_NONFINAL;
       else verdict = VERDICT_BAD;
       if (accepted && (cls == CLASS_START || cls == CLASS_CONT)) pre_run = run_seen;
+      if (accepted && cls == CLASS_EXPRESS) express_run = run_seen;
       for (int i = 0; i < data_len; i++) octets[8+i] = crc_buf[i];
       for (int i = 0; i < 4; i++) octets[8+data_len+i] = 8'(trailer >> (8 * i));
     end else begin
@@ -487,6 +498,13 @@ module tb_mms_crc;
         default: add_local(chance(50) ? CLASS_VERIFY : CLASS_RESPOND, rnd(71, 300));
       endcase
     end
+
+    // Rejects whose trailer matches the express frame before them, continued over the
+    // reject's last data word, as if that run were still open
+    for (int len = 1; len <= 12; len++) begin
+      add_packet(CLASS_EXPRESS, REASON_NONE, 2'd0, 2'd0, 52 + len, TRAILER_FCS, 1'b0, 1'b0, 2);
+      add_packet(CLASS_REJECT, REASON_SMD, 2'd0, 2'd0, 12 + len, TRAILER_STALE, 1'b0, 1'b0, 2);
+    end
     for (int i = 0; i < 16; i++) line_q.push_back(idle_word());
   endtask
 
@@ -659,6 +677,7 @@ module tb_mms_crc;
       repeat (3) @(posedge clk);
       line_q.delete();
       pre_run = 32'd0;
+      express_run = 32'd0;
       build_stream();
       period = RUN_PERIODS[r];
       #1 rst_n = 1'b1;
