@@ -865,7 +865,7 @@ Ports
    * - ``s_exp_tlast``, ``s_exp_tuser``
      - in
      - 1, 16
-     - end of frame; length on the first beat and abort bit on the last (see Client streams)
+     - end of frame, and ``tuser`` with the length on the first beat and the abort bit on the last (see Client streams)
    * - ``s_pre_*``
      - as above
      - as above
@@ -1381,11 +1381,11 @@ Fixed figures
    * - figure
      - value
    * - pipeline, decision to line
-     - a word chosen in step s is taken by the PHY at the fourth step after s; at 10 Gb/s it is on the pins in cycle s + 4
+     - a word chosen in step s is taken by the PHY at the fourth step after s. At 10 Gb/s it is on the pins in cycle s + 4
    * - express start on a quiet line, 10 Gb/s
-     - W0 is on the pins in cycle e + 6 and taken at edge e + 6, where e is the edge that took the beat completing the start rule; the line is quiet when every step from cycle e + 2 on is a boundary
+     - W0 is on the pins in cycle e + 6 and taken at edge e + 6, where e is the edge that took the beat completing the start rule. The line is quiet when the step in cycle e + 2 is a boundary
    * - express start on a quiet line, P = 2, 4, 10
-     - W0 is taken at step s4, where s0 is the first step at or after cycle e + 2 and sj the j-th step after s0; this is 4P + 2 to 5P + 1 cycles after e, depending on the strobe phase
+     - W0 is taken at step s4, where s0 is the first step at or after cycle e + 2 and sj the j-th step after s0. This is 4P + 2 to 5P + 1 cycles after e, depending on the strobe phase
    * - gate event to ``gate_states`` and hold
      - the new value appears in cycle t + 3, where t is the first cycle in which the sampled ``ptp_time`` is at or past the event time
    * - hold to a line without preemptable octets
@@ -1541,13 +1541,13 @@ holds an operation, eight gate states and an interval in ns.
      - effect at the entry start
    * - 0
      - SetGateStates
-     - ``gate_states`` = the entry's states; hold unchanged
+     - ``gate_states`` = the entry's states, hold unchanged
    * - 1
      - Set-And-Hold-MAC
-     - ``gate_states`` = the entry's states; hold asserted
+     - ``gate_states`` = the entry's states, hold asserted
    * - 2
      - Set-And-Release-MAC
-     - ``gate_states`` = the entry's states; hold released
+     - ``gate_states`` = the entry's states, hold released
    * - 3
      - none
      - refused at the write with ``pslverr``
@@ -1676,7 +1676,7 @@ count and flag of a refused commit.
      - ``CMD``
      - WO
      - 0
-     - writing 1 to bit 0 (``CNT_CLEAR``) clears every counter, to bit 1 (``COMMIT``) commits the admin gate configuration; reads 0
+     - writing 1 to bit 0 (``CNT_CLEAR``) clears every counter, to bit 1 (``COMMIT``) commits the admin gate configuration, and reads return 0
    * - 0x00C
      - ``VERIFY_TIME``
      - RW
@@ -1761,7 +1761,7 @@ count and flag of a refused commit.
      - admin entry i, word 0
      - RW
      - undefined
-     - bits 7:0 gate states, bits 9:8 op; i = 0 to 31
+     - bits 7:0 gate states, bits 9:8 op, for i = 0 to 31
    * - 0x204 + 8i
      - admin entry i, word 1
      - RW
@@ -1770,10 +1770,11 @@ count and flag of a refused commit.
 
 After reset ``STATUS`` reads 0 in every field but two. ``LINK_UP`` follows the
 port, and ``VSTAT`` is initial (1) with the reset ``CTRL`` until ``link_up`` is
-seen high. ``ENTRY`` and
-``OPER_BANK`` describe the operating list. ``CMD`` is write-only: a read returns
-0 without error. ``CONFIG_ERR`` is set by a refused commit and cleared by
-writing 1. A set and a clear in the same cycle leave it set.
+seen high. ``ENTRY`` and ``OPER_BANK`` describe the operating list.
+``CONFIG_ERR`` is set by a refused commit and cleared by writing 1, and a set
+and a clear in the same cycle leave it set. A write to ``STATUS`` is never an
+error, and only its bit 7 acts. ``CMD`` is write-only, and a read of it returns
+0 without error.
 
 .. list-table:: Accesses that get ``pslverr``
    :header-rows: 1
@@ -1800,7 +1801,7 @@ writing 1. A set and a clear in the same cycle leave it set.
    * - read a list word
      - ``COPY_BUSY`` is 1 (returns 0)
    * - write ``CMD`` with bit 1 set
-     - ``GATE_EN`` is 0, or ``PENDING`` or ``COPY_BUSY`` is 1; ``COMMIT_REFUSED`` counts, ``CONFIG_ERR`` is set, and a ``CNT_CLEAR`` in the same write is not done
+     - ``GATE_EN`` is 0, or ``PENDING`` or ``COPY_BUSY`` is 1. ``COMMIT_REFUSED`` counts, ``CONFIG_ERR`` is set, and a ``CNT_CLEAR`` in the same write is not done
 
 Configuration changes. A ``CTRL`` write that completes at edge w applies
 ``TX_EN`` and ``ADD_FRAG`` to every decision from cycle w + 1 on, and
@@ -1930,7 +1931,7 @@ Where requests meet
    * - case
      - outcome
    * - commit while a commit is pending
-     - refused: ``pslverr``, ``COMMIT_REFUSED`` counts, ``CONFIG_ERR`` set; the pending configuration stays
+     - refused with ``pslverr``, ``COMMIT_REFUSED`` counts and ``CONFIG_ERR`` is set. The pending configuration stays
    * - commit during the copy-back
      - refused as above
    * - commit with the gate disabled
@@ -1942,15 +1943,15 @@ Where requests meet
    * - ``GATE_EN`` cleared while a commit is pending
      - the commit is dropped and ``PENDING`` falls
    * - ``GATE_EN`` cleared during the copy-back
-     - the copy completes; ``gate_states`` goes to ``ADMIN_GATE_STATES``
+     - the copy completes. ``gate_states`` goes to ``ADMIN_GATE_STATES``
    * - a switch time just after an event of the old list
      - both take effect in time order, the second at least one cycle after the first
    * - hold and an express offer in the same cycle
-     - either one breaks a breakable fragment at the first word that meets rules 2 and 3; the express frame starts at the next boundary, since hold does not bar it
+     - either one breaks a breakable fragment at the first word that meets rules 2 and 3. The express frame starts at the next boundary, since hold does not bar it
    * - hold rises in the decision step of a preemptable W0, verify or respond W0
      - that mPacket does not start
    * - express offer and respond request at one boundary
-     - the express frame starts; the respond starts at the next boundary at which no express frame is offered
+     - the express frame starts. The respond starts at the next boundary at which no express frame is offered
    * - respond and verify requests at one boundary
      - the respond starts first
    * - ``vr_verify_rcvd`` in the decision step of a respond W0
@@ -1960,21 +1961,21 @@ Where requests meet
    * - ``vr_respond_rcvd`` at the edge at which the verify wait expires
      - succeeded
    * - ``PRE_EN`` cleared while a frame is preempted
-     - the frame is completed with continuations, which are not breakable; later preemptable frames go out with SMD-E; the verify status is disabled and a respond request is dropped
+     - the frame is completed with continuations, which are not breakable. Later preemptable frames go out with SMD-E. The verify status is disabled and a respond request is dropped
    * - ``link_up`` low inside a fragment
-     - the fragment ends with an error end unless its last data word was chosen; the frame is abandoned and flushed, ``PRE_ABANDONED`` counts
+     - the fragment ends with an error end unless its last data word was chosen. The frame is abandoned and flushed, ``PRE_ABANDONED`` counts
    * - ``link_up`` low in the same step as an underrun or a length-error beat of that frame
-     - abandoned; only ``PRE_ABANDONED`` and the frame counter count
+     - the frame is abandoned, and only ``PRE_ABANDONED`` and the frame counter count
    * - ``link_up`` low inside a verify or respond mPacket
-     - the mPacket completes; the verify status goes to initial and a new verify follows when ``link_up`` is high again; a respond request is dropped
+     - the mPacket completes. The verify status goes to initial and a new verify follows when ``link_up`` is high again. A respond request is dropped
    * - ``link_up`` low inside an express or SMD-E frame
      - no effect on that frame
    * - ``TX_EN`` cleared inside an mPacket
-     - the mPacket completes, and a breakable fragment can still be broken by the break rule; nothing new starts until ``TX_EN`` is set
+     - the mPacket completes, and a breakable fragment can still be broken by the break rule. Nothing new starts until ``TX_EN`` is set
    * - ``ADD_FRAG`` written inside a fragment
      - the fragment keeps the value taken at its start
    * - a frame dropped at its first beat and an mPacket of another kind at one boundary
-     - the drop takes no line word; the other mPacket starts in the same step or the next one (order free)
+     - the drop takes no line word. The other mPacket starts in the same step or the next one (order free)
    * - counter clear and a counter event in the same cycle
      - the event counts after the clear
    * - ``CONFIG_ERR`` set and write-1 clear in the same cycle
