@@ -1530,7 +1530,9 @@ Lists and entries
 -----------------
 
 The block runs an IEEE 802.1Qbv gate control list from ``ptp_time``. An entry
-holds an operation, eight gate states and an interval in ns.
+holds an operation, eight gate states and an interval in ns. ``gate_states``
+goes to the traffic-class queues in front of the block, which use it to select
+frames. The block itself acts only on hold.
 
 .. list-table:: Operations
    :header-rows: 1
@@ -1908,9 +1910,10 @@ first cycle after reset (sampled at edge r + 2) completes at edge r + 3.
 
 From the fall of ``rst_n`` up to edge r + 1 the line carries idle words (the
 output register is reset to idle, so an mPacket being sent stops at once and
-the link partner sees it end with an idle), ``s_exp_tready``, ``s_pre_tready``,
-``pready`` and ``pslverr`` are low, ``prdata`` is 0 and ``gate_states`` is
-0xFF, the reset value of ``ADMIN_GATE_STATES``. A reset discards every frame in
+the link partner sees it end with an idle), ``pready`` and ``pslverr`` are low,
+``prdata`` is 0 and ``gate_states`` is 0xFF, the reset value of
+``ADMIN_GATE_STATES``. ``s_exp_tready`` and ``s_pre_tready`` are low up to edge
+r + 2. A reset discards every frame in
 flight and the contents of both buffers, a preempted frame, the verify and
 respond requests and the wait, the verify status, the frame count, the deficit
 idle count, the gate schedule (operating and pending) and the counters and
@@ -1919,7 +1922,8 @@ undefined. ``rst_n`` is also the reset of the two AXI4-Stream clients, which
 drop a frame cut by the reset.
 
 With the reset ``CTRL`` and ``link_up`` high, the verify status goes to
-verifying and a verify mPacket is the first mPacket after reset.
+verifying at once and a verify mPacket is requested, so it is the first
+mPacket after reset unless a client offers an express frame before it.
 
 Where requests meet
 ===================
