@@ -942,6 +942,9 @@ beat is at the head of its buffer and either its last beat (or a beat with a
 length error) or at least ``START_WORDS`` of its beats, for that class, were
 taken at edges up to and including c - 2. The first beat of a frame is at the
 head once every earlier frame of its class has been sent, dropped or flushed.
+The gap after a frame gives the buffer time to bring the next one to the head,
+so the next frame of a class can start at the first boundary after the
+previous one when its start rule is met by then.
 ``START_WORDS`` is 2 for express and 8 for preemptable after reset.
 
 Length errors
@@ -1978,6 +1981,14 @@ Where requests meet
      - the mPacket completes, and a breakable fragment can still be broken by the break rule. Nothing new starts until ``TX_EN`` is set
    * - ``ADD_FRAG`` written inside a fragment
      - the fragment keeps the value taken at its start
+   * - ``CTRL`` write completing at edge w and an mPacket start near it
+     - a start chosen in cycle w or earlier uses the old ``TX_EN`` and ``ADD_FRAG``, one chosen from cycle w + 1 on the new ones
+   * - ``START_WORDS`` written while a frame waits for its start rule
+     - the rule uses the old value up to cycle w and the new one from cycle w + 3, either one in between
+   * - ``GATE_EN`` cleared in the cycle of a gate event
+     - from cycle w + 3 on, ``gate_states`` is ``ADMIN_GATE_STATES`` and hold is low, whatever the event did
+   * - commit in the cycle of a gate event of the operating list
+     - independent, the event takes effect and the commit becomes pending
    * - a frame dropped at its first beat and an mPacket of another kind at one boundary
      - the drop takes no line word. The other mPacket starts in the same step or the next one (order free)
    * - counter clear and a counter event in the same cycle
