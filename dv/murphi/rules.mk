@@ -1,31 +1,55 @@
-# Fragment protocol model, run outside CI
+# Protocol models, run outside CI
 
 RUMUR ?= rumur
 MODEL_CC ?= gcc
 MODEL_CFLAGS ?= -O2 -mcx16
 MODEL_SRC := dv/murphi/mms_frag_protocol.m
+MODEL_SRC_MERGE := dv/murphi/mms_merge_protocol.m
+MODEL_SRC_VERIFY := dv/murphi/mms_verify_protocol.m
 MODEL_BUILD := build/model
+
+# Runs named merge_* and verify_* take the transmit models
+model_src = $(if $(filter merge_%,$(1)),$(MODEL_SRC_MERGE),$(if $(filter verify_%,$(1)),$(MODEL_SRC_VERIFY),$(MODEL_SRC)))
 
 # Each run is NAME:CONSTANT=VALUE,... applied to a copy of the model
 MODEL_RUNS := \
   spec:FRAMES=2 \
   spec_faults4:FRAMES=3,MAX_FAULTS=4 \
-  spec_frames5:FRAMES=5,MAX_FAULTS=2
+  spec_frames5:FRAMES=5,MAX_FAULTS=2 \
+  merge_spec:PRE_FRAMES=2 \
+  merge_frames5:PRE_FRAMES=5,EXP_FRAMES=1,MAX_ADD=0,VR_PACKETS=0 \
+  merge_wrap:PRE_FRAMES=1,EXP_FRAMES=1,MIN_FRAG_WORDS=1,TAIL_WORDS=1,MAX_ADD=0,MAX_WORDS=7,EXPECT_WRAP=true \
+  verify_spec:VERIFY_LIMIT=2 \
+  verify_limit3:VERIFY_LIMIT=3,LOSSES=3,LINK_DROPS=2
 
 # Runs that must end on the named assertion. One thread keeps the search
 # breadth-first, so the trace is a shortest one.
 MODEL_CEX := \
   no_line_error:TRACE_CLOSES_PENDING=false:good \
   silent_loss:SILENT_LOSS=true:good \
-  lane0_end:LANE0_END_IS_LINE_ERROR=true:clean
+  lane0_end:LANE0_END_IS_LINE_ERROR=true:clean \
+  merge_no_tail:BREAK_CHECKS_TAIL=false:short_final \
+  merge_tail_with_word:TAIL_AFTER_WORD=false:short_final \
+  merge_new_first:CONTINUATION_FIRST=false:abort \
+  merge_hold_continues:HOLD_BARS_CONTINUATION=false:hold \
+  merge_without_p_active:BOUNDS_NEED_P_ACTIVE=false:offer \
+  merge_add_lowered:BOUNDS_USE_FRAGMENT_ADD=false:offer \
+  verify_clear_at_end:CLEAR_AT_START=false:owed \
+  verify_stale_respond:STALE_RESPOND_IS_ERROR=true:stale
 
 MODEL_CEX_good := good status
 MODEL_CEX_clean := a frame without any fault closed in error
+MODEL_CEX_short_final := a final fragment below the minimum
+MODEL_CEX_abort := the receiver aborts a frame the transmitter did not abandon
+MODEL_CEX_hold := a preemptable word past the hold bound
+MODEL_CEX_offer := an express frame waits past the bound
+MODEL_CEX_owed := a respond is requested while one is owed
+MODEL_CEX_stale := verification succeeds on a respond to a verify sent before link_up fell
 
 # $(call model_build,NAME,OVERRIDES,RUMUR_FLAGS): copy with constants replaced, generate, compile
 define model_build
 	@mkdir -p $(MODEL_BUILD)
-	@cp $(MODEL_SRC) $(MODEL_BUILD)/$(1).m; \
+	@cp $(call model_src,$(1)) $(MODEL_BUILD)/$(1).m; \
 	  for setting in $(subst $(MODEL_COMMA), ,$(2)); do \
 	    name=$${setting%%=*}; value=$${setting#*=}; \
 	    sed -i "s/^  $$name : [^;]*;/  $$name : $$value;/" $(MODEL_BUILD)/$(1).m; \
@@ -64,7 +88,7 @@ define model_cex_run
 	@$(MODEL_BUILD)/$(1) > $(MODEL_BUILD)/$(1).log 2>&1; \
 	  echo "model $(1) ($(2)):"; \
 	  sed -n '/error trace/,/End of the error trace/p' $(MODEL_BUILD)/$(1).log | grep -E 'failed|Rule|Startstate'; \
-	  if ! grep -q 'Assertion failed: .*$(3)' $(MODEL_BUILD)/$(1).log; then \
+	  if ! grep -Eq '(Assertion failed: .*|invariant ")$(3)' $(MODEL_BUILD)/$(1).log; then \
 	    echo "model $(1): expected counterexample not found"; exit 1; fi
 
 endef
