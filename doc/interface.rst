@@ -1070,15 +1070,15 @@ terminate 0xFD follows the trailer.
    * - 3
      - d d d T0 (0x0)
      - T1 T2 T3 0xFD (0x8)
-     - idle or next start
+     - idle
    * - 2
      - d d T0 T1 (0x0)
      - T2 T3 0xFD 0x07 (0xC)
-     - idle or next start
+     - idle
    * - 1
      - d T0 T1 T2 (0x0)
      - T3 0xFD 0x07 0x07 (0xE)
-     - idle or next start
+     - idle
 
 So the terminate sits in lane p = k mod 4, in the word after the last data word
 for k = 1 to 3 and one word later for k = 4.
