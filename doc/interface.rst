@@ -1616,17 +1616,23 @@ refused, and list reads are allowed. ``GATE_CTRL`` can be written at any time.
 Running the list
 ----------------
 
-Cycle k of the operating list starts at C(k) = S + k x cycle time. Entry 0
-starts at C(k), and entry i at the end of entry i - 1, that is C(k) plus the
-intervals of entries 0 to i - 1, for i below ``OPER_LIST_LEN``. An entry that
-would run past C(k + 1) is cut there, and entries that would start at or after
-C(k + 1) do not start in cycle k. When the intervals add up to less than the
-cycle time, the last entry's states and hold stay until C(k + 1).
+List cycle k (not to be confused with clock cycles) starts at
+C(k) = S + k x cycle time. Entry 0 starts at C(k), and entry i at the end of
+entry i - 1, that is C(k) plus the intervals of entries 0 to i - 1, for i below
+``OPER_LIST_LEN``. An entry that would run past C(k + 1) is cut there, and
+entries that would start at or after C(k + 1) do not start in list cycle k.
+When the intervals add up to less than the cycle time, the last entry's states
+and hold stay until C(k + 1).
+
+Example. Entries of 600, 300 and 300 ns in a cycle time of 1,000 ns start at
+C(k), C(k) + 600 and C(k) + 900 ns, and the third is cut to 100 ns. With a
+cycle time of 1,500 ns the third ends at C(k) + 1,200 ns and its states stay
+for the remaining 300 ns.
 
 Each entry start is an *event*. Its states and hold appear in cycle t + 3,
 where t is the first cycle in which the sampled ``ptp_time`` is at or past the
 event time, and ``STATUS.ENTRY`` shows its index. Events very close together
-(an entry cut short by the cycle end, or a switch just after an event of the
+(an entry cut short by the list cycle end, or a switch just after an event of the
 old list) all take effect, in time order. An event whose cycle t + 3 is already
 taken by an earlier event takes effect in the next cycle that is free. Events
 of the old list at or after the switch time never take effect. ``HOLD`` counts
