@@ -1354,9 +1354,10 @@ A respond is requested by a ``vr_verify_rcvd`` pulse sampled while
 ``CTRL.PRE_EN`` is 1 and ``link_up`` is high. The request is seen by decisions
 from the next cycle on and is cleared when a respond mPacket starts. A pulse
 sampled in the decision step of that start sets it again, so one more respond
-follows. Pulses that arrive while it is set merge into one respond. The request
-is dropped while ``link_up`` is low or ``CTRL.PRE_EN`` is 0. It does not depend
-on ``CTRL.VERIFY_DIS`` or on the verify status.
+follows. Pulses that arrive while it is set merge into one respond. Only a
+respond start (or a reset) clears the request, so a request set before
+``link_up`` fell or ``CTRL.PRE_EN`` was cleared is still answered. It does not
+depend on ``CTRL.VERIFY_DIS`` or on the verify status.
 
 Neither request starts an mPacket while hold is high or ``CTRL.TX_EN`` is 0.
 They stay pending and go out at a later boundary.
@@ -1974,13 +1975,13 @@ Where requests meet
    * - ``vr_respond_rcvd`` at the edge at which the verify wait expires
      - succeeded
    * - ``PRE_EN`` cleared while a frame is preempted
-     - the frame is completed with continuations, which are not breakable. Later preemptable frames go out with SMD-E. The verify status is disabled and a respond request is dropped
+     - the frame is completed with continuations, which are not breakable. Later preemptable frames go out with SMD-E. The verify status is disabled, and a respond request already set is still answered
    * - ``link_up`` low inside a fragment
      - the fragment ends with an error end unless its last data word was chosen. The frame is abandoned and flushed, ``PRE_ABANDONED`` counts
    * - ``link_up`` low in the same step as an underrun or a length-error beat of that frame
      - the frame is abandoned, and only ``PRE_ABANDONED`` and the frame counter count
    * - ``link_up`` low inside a verify or respond mPacket
-     - the mPacket completes. The verify status goes to initial and a new verify follows when ``link_up`` is high again. A respond request is dropped
+     - the mPacket completes. The verify status goes to initial and a new verify follows when ``link_up`` is high again. A respond request already set is still answered
    * - ``link_up`` low inside an express or SMD-E frame
      - no effect on that frame
    * - ``TX_EN`` cleared inside an mPacket
