@@ -1,34 +1,27 @@
 #!/usr/bin/env python3
-"""Run the mutation table: each deliberate fault on a copy of rtl/, against its test."""
+"""Run a mutation table: each deliberate fault on a copy of rtl/, against its test."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shutil
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 
-TABLE = "dv/mutants/mutants.tsv"
-ADDED_TESTS = "dv/mutants/added_tests.tsv"
-WAIVERS = "dv/mutants/waivers.tsv"
 EQUIV_DIR = "dv/mutants/equiv"
 WORK = "build/mutants"
-RESULTS = WORK + "/results.tsv"
-BUILD_FILELIST = "rtl/mms_rx.f"
-BUILD_TOP = "mms_rx"
 MAX_WAIVED = 2
 
-# A test may take this many times its run on the unchanged copy, plus a margin,
-# before it is stopped. A stopped run is a time-out and never a kill.
+# A test may take ten times its run on the unchanged copy plus 60 s. A stopped
+# run is a time-out and never a kill.
 TIME_FACTOR = 10
 TIME_MARGIN = 60
 
 
 def read_table(path):
-    rows = []
-    columns = None
+    rows, columns = [], None
     with open(path) as handle:
         for text in handle.read().split("\n"):
             if not text or text.startswith("#"):
@@ -36,81 +29,57 @@ def read_table(path):
             fields = text.split("\t")
             if columns is None:
                 columns = fields
-                continue
-            if len(fields) != len(columns):
+            elif len(fields) != len(columns):
                 sys.exit("run: %s row %r has %d fields, expected %d" %
                          (path, fields[0], len(fields), len(columns)))
-            rows.append(dict(zip(columns, fields)))
+            else:
+                rows.append(dict(zip(columns, fields)))
     return rows
 
 
 def read_pairs(path):
-    """Rows of id and text from a two-column file, comments skipped."""
-    pairs = {}
-    if os.path.exists(path):
-        with open(path) as handle:
-            for text in handle.read().split("\n"):
-                if text and not text.startswith("#"):
-                    key, _, value = text.partition("\t")
-                    pairs[key] = value
-    return pairs
+    """Id and text of each row of a two-column file."""
+    if not os.path.exists(path):
+        return {}
+    with open(path) as handle:
+        return dict(text.partition("\t")[::2] for text in handle.read().split("\n")
+                    if text and not text.startswith("#"))
 
 
-def make_tree(root, name):
-    """A tree of links to the repository with a private copy of rtl/ and its own build/."""
-    tree = os.path.join(root, WORK, name)
-    if os.path.isdir(tree):
-        shutil.rmtree(tree)
+def make_tree(name):
+    """Links to the repository with a private copy of rtl/ and its own build/."""
+    tree = os.path.abspath(os.path.join(WORK, name))
+    shutil.rmtree(tree, ignore_errors=True)
     os.makedirs(tree)
-    for entry in os.listdir(root):
-        if entry in ("rtl", "build", ".git"):
-            continue
-        os.symlink(os.path.join(root, entry), os.path.join(tree, entry))
-    shutil.copytree(os.path.join(root, "rtl"), os.path.join(tree, "rtl"))
+    for entry in os.listdir("."):
+        if entry not in ("rtl", "build", ".git"):
+            os.symlink(os.path.abspath(entry), os.path.join(tree, entry))
+    shutil.copytree("rtl", os.path.join(tree, "rtl"))
     return tree
 
 
-def make_command(root):
-    """make with this fragment included, also before the Makefile includes it."""
-    command = ["make", "--no-print-directory"]
-    with open(os.path.join(root, "Makefile")) as handle:
-        if "dv/mutants/rules.mk" not in handle.read():
-            command += ["-f", "Makefile", "-f", "dv/mutants/rules.mk"]
-    return command
-
-
-def sub_make_env():
-    # Each sub-make runs alone, outside the caller's job server
-    env = dict(os.environ)
-    for name in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES"):
-        env.pop(name, None)
-    return env
-
-
-def elaborates(tree):
-    """The copy builds when the open front end reads it without an error."""
-    result = subprocess.run(["slang", "-f", BUILD_FILELIST, "--top", BUILD_TOP, "-q"], cwd=tree,
-                            capture_output=True, text=True)
-    return result.returncode == 0, result.stdout + result.stderr
-
-
-def run_test(tree, test, limit, log_name="test.log"):
-    log_path = os.path.join(tree, log_name)
-    start = time.monotonic()
+def make(tree, targets, log_path, limit=None):
+    """Exit status of make in the tree, None on a time-out. Each runs outside the caller's jobs."""
+    env = {name: value for name, value in os.environ.items()
+           if name not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES")}
     with open(log_path, "w") as log:
         try:
-            status = subprocess.run(make_command(tree) + [test], cwd=tree,
-                                    env=sub_make_env(), stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=limit, start_new_session=True).returncode
+            return subprocess.run(["make", "--no-print-directory"] + targets, cwd=tree, env=env,
+                                  stdout=log, stderr=subprocess.STDOUT, timeout=limit,
+                                  start_new_session=True).returncode
         except subprocess.TimeoutExpired:
-            status = None
-    return status, time.monotonic() - start, log_path
+            return None
+
+
+def elaborates(tree, options):
+    result = subprocess.run(["slang", "-f", options.filelist, "--top", options.top, "-q"], cwd=tree,
+                            capture_output=True, text=True)
+    return result.returncode == 0, " ".join((result.stdout + result.stderr).split())[:160]
 
 
 def first_failure(log_path):
-    """The first line of the log that reports a failed check, for the results file."""
+    """The first line that reports a failed check, skipping echoed commands."""
     with open(log_path, errors="replace") as handle:
-        # Skip the echoed command lines, which name test files and plusargs
         lines = [text for text in handle
                  if not (" -f " in text or "+test=" in text or "make" in text)]
     for pattern, flags in ((r"mismatch|FAIL|ERROR|watchdog", 0), (r"fail|error", re.IGNORECASE)):
@@ -126,8 +95,7 @@ def apply_fault(tree, row):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index] != row["old"]:
-        # Edits above the line move it. A line whose text now stands exactly
-        # once elsewhere in the file is the same line, moved; anything else is gone.
+        # A line whose text stands exactly once elsewhere is the same line, moved
         places = [number for number, text in enumerate(lines) if text == row["old"]]
         if len(places) != 1:
             return False
@@ -138,158 +106,89 @@ def apply_fault(tree, row):
     return True
 
 
-def equivalence(root, tree, row):
-    """Prove the changed module equal to the original with eqy, from its own config."""
+def equivalent(tree, row):
+    """eqy proves the changed module equal to the original, with the row's match rules."""
     module = os.path.splitext(os.path.basename(row["file"]))[0]
     proof = os.path.join(tree, "equiv")
-    config = proof + ".eqy"
-    include = os.path.join(root, "rtl", "include")
-    with open(os.path.join(root, EQUIV_DIR, row["id"] + ".match")) as handle:
-        match = handle.read()
-    with open(config, "w") as handle:
-        handle.write("[gold]\nread_verilog -sv -I%s %s\nprep -top %s\n\n" %
-                     (include, os.path.join(root, row["file"]), module))
-        handle.write("[gate]\nread_verilog -sv -I%s %s\nprep -top %s\n\n" %
-                     (include, os.path.join(tree, row["file"]), module))
-        handle.write("[match %s]\n%s\n" % (module, match.strip()))
-        handle.write("[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n")
-    result = subprocess.run(["eqy", "-f", "-j", "4", "-d", proof, config], cwd=tree,
+    with open(os.path.join(EQUIV_DIR, row["id"] + ".match")) as handle:
+        match = handle.read().strip()
+    sides = [("gold", os.path.abspath(row["file"])), ("gate", os.path.join(tree, row["file"]))]
+    with open(proof + ".eqy", "w") as handle:
+        for side, path in sides:
+            handle.write("[%s]\nread_verilog -sv -I%s %s\nprep -top %s\n\n" %
+                         (side, os.path.abspath("rtl/include"), path, module))
+        handle.write("[match %s]\n%s\n[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n" %
+                     (module, match))
+    result = subprocess.run(["eqy", "-f", "-j", "4", "-d", proof, proof + ".eqy"], cwd=tree,
                             capture_output=True, text=True)
     with open(proof + ".log", "w") as handle:
         handle.write(result.stdout + result.stderr)
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
 
-def judge(root, row, limits, added):
-    """Outcome of one row: KILLED, EQUIVALENT, SURVIVED, NOBUILD, TIMEOUT, LINE GONE or NO BASELINE."""
-    test = row["test"]
-    if limits.get(test) is None:
-        return "NO BASELINE", 0.0, "%s fails on the unchanged RTL" % test
-    tree = make_tree(root, row["id"])
+def judge(row, limits, added, options):
+    """KILLED, EQUIVALENT, SURVIVED, NOBUILD, TIMEOUT, LINE GONE or NO BASELINE, seconds, detail."""
+    tests = [row["test"]] + ([added[row["id"]]] if row["id"] in added else [])
+    if limits.get(row["test"]) is None:
+        return "NO BASELINE", 0.0, "%s fails on the unchanged RTL" % row["test"]
+    tree = make_tree(row["id"])
     if not apply_fault(tree, row):
         return "LINE GONE", 0.0, "%s:%s no longer holds the old text" % (row["file"], row["line"])
-    built, message = elaborates(tree)
+    built, message = elaborates(tree, options)
     if not built:
-        return "NOBUILD", 0.0, " ".join(message.split())[:160]
-    status, seconds, log_path = run_test(tree, test, limits[test])
-    if status is None:
-        return "TIMEOUT", seconds, "stopped after %d s" % limits[test]
-    if status != 0:
-        return "KILLED", seconds, first_failure(log_path)
+        return "NOBUILD", 0.0, message
 
-    # A survivor of its own test meets the test added for it, or its proof
-    extra = added.get(row["id"])
-    if extra:
-        if limits.get(extra) is None:
-            return "NO BASELINE", seconds, "%s fails on the unchanged RTL" % extra
-        status, more, log_path = run_test(tree, extra, limits[extra], "added.log")
-        seconds += more
+    # A survivor of its own test meets the test added for it, then its proof
+    start = time.monotonic()
+    for test in tests:
+        if limits.get(test) is None:
+            return "NO BASELINE", time.monotonic() - start, "%s fails on the unchanged RTL" % test
+        log_path = os.path.join(tree, test + ".log")
+        status = make(tree, [test], log_path, limits[test])
         if status is None:
-            return "TIMEOUT", seconds, "%s stopped after %d s" % (extra, limits[extra])
+            return "TIMEOUT", time.monotonic() - start, "%s stopped after %d s" % (test, limits[test])
         if status != 0:
-            return "KILLED", seconds, "by %s: %s" % (extra, first_failure(log_path))
-    if os.path.exists(os.path.join(root, EQUIV_DIR, row["id"] + ".match")):
-        if equivalence(root, tree, row):
+            detail = first_failure(log_path)
+            return "KILLED", time.monotonic() - start, detail if test == row["test"] else \
+                "by %s: %s" % (test, detail)
+    seconds = time.monotonic() - start
+    if os.path.exists(os.path.join(EQUIV_DIR, row["id"] + ".match")):
+        if equivalent(tree, row):
             return "EQUIVALENT", seconds, "eqy proof in %s/equiv" % tree
         return "SURVIVED", seconds, "eqy did not prove %s/equiv" % tree
     return "SURVIVED", seconds, ""
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--units", default="", help="units to run, separated by spaces")
-    parser.add_argument("--ids", default="", help="row ids to run, separated by spaces")
-    parser.add_argument("--record", action="store_true",
-                        help="write each outcome into the result column of the table")
-    args = parser.parse_args()
-    root = subprocess.run(["git", "rev-parse", "--show-toplevel"], capture_output=True, text=True,
-                          check=True).stdout.strip()
-    os.chdir(root)
-    os.makedirs(WORK, exist_ok=True)
-
-    rows = read_table(TABLE)
-    added = read_pairs(ADDED_TESTS)
-    waivers = read_pairs(WAIVERS)
-    if args.units.split():
-        rows = [row for row in rows if row["unit"] in args.units.split()]
-    if args.ids.split():
-        rows = [row for row in rows if row["id"] in args.ids.split()]
-    if not rows:
-        sys.exit("run: no row selected")
-
-    # Every test once on the unchanged copy, which also sets its time limit
-    baseline = make_tree(root, "baseline")
-    built, message = elaborates(baseline)
+def baseline(rows, added, options):
+    """Every test once on the unchanged copy, which sets its time limit; None where it fails."""
+    tree = make_tree("baseline")
+    built, message = elaborates(tree, options)
     if not built:
-        sys.exit("run: the unchanged RTL does not build:\n" + message)
-    prereqs = subprocess.run(make_command(root) + ["-s", "--eval",
+        sys.exit("run: the unchanged RTL does not build: " + message)
+    prereqs = subprocess.run(["make", "-s", "--no-print-directory", "--eval",
                               "print-test-prereqs: ; @echo $(TEST_PREREQS)", "print-test-prereqs"],
-                             cwd=baseline, env=sub_make_env(), capture_output=True, text=True)
-    if prereqs.returncode != 0 or (prereqs.stdout.split() and subprocess.run(
-            make_command(root) + prereqs.stdout.split(), cwd=baseline,
-            env=sub_make_env(), capture_output=True).returncode != 0):
+                             cwd=tree, capture_output=True, text=True)
+    if prereqs.returncode != 0 or (prereqs.stdout.split() and make(
+            tree, prereqs.stdout.split(), os.path.join(tree, "prereqs.log")) != 0):
         sys.exit("run: the shared test prerequisites do not build")
+    tests = sorted({row["test"] for row in rows} | {added[row["id"]] for row in rows if row["id"] in added})
+
+    def timed(test):
+        start = time.monotonic()
+        return make(tree, [test], os.path.join(tree, test + ".log")), time.monotonic() - start
+
     limits = {}
-    tests = sorted({row["test"] for row in rows} | {added[row["id"]] for row in rows
-                                                     if row["id"] in added})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runs = {test: pool.submit(run_test, baseline, test, None, test + ".log") for test in tests}
-        for test in tests:
-            status, seconds, log_path = runs[test].result()
-            if status == 0:
-                limits[test] = TIME_FACTOR * max(seconds, 1.0) + TIME_MARGIN
-                print("run: %s passes on the unchanged RTL in %.0f s" % (test, seconds))
-            else:
-                print("run: %s fails on the unchanged RTL, its rows cannot be judged (%s)" %
-                      (test, log_path))
-                limits[test] = None
-
-    outcomes = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {row["id"]: pool.submit(judge, root, row, limits, added) for row in rows}
-        for row in rows:
-            outcome, seconds, detail = futures[row["id"]].result()
-            outcomes[row["id"]] = (outcome, seconds, detail)
-            print("%3s %-9s %-8s %-24s %-11s %s" %
-                  (row["id"], row["unit"], row["kind"], row["test"], outcome, detail))
-
-    waived = [row for row in rows if row["id"] in waivers]
-    with open(RESULTS, "w") as handle:
-        handle.write("id\tunit\tkind\ttest\toutcome\tseconds\tdetail\n")
-        for row in rows:
-            outcome, seconds, detail = outcomes[row["id"]]
-            handle.write("%s\t%s\t%s\t%s\t%s\t%.1f\t%s\n" %
-                         (row["id"], row["unit"], row["kind"], row["test"], outcome, seconds, detail))
-
-    killed = sum(1 for value in outcomes.values() if value[0] == "KILLED")
-    equivalent = sum(1 for value in outcomes.values() if value[0] == "EQUIVALENT")
-    survived = sum(1 for value in outcomes.values() if value[0] == "SURVIVED")
-    other = len(rows) - killed - survived
-    print("mutants: %d killed, %d survived, %d other (%d proved equivalent; %d rows waived)" %
-          (killed, survived, other, equivalent, len(waived)))
-
-    if args.record:
-        record(outcomes, added, waivers)
-
-    failed = False
-    if len(waived) > MAX_WAIVED:
-        print("run: %d rows waived, at most %d may be" % (len(waived), MAX_WAIVED))
-        failed = True
-    for row in rows:
-        outcome = outcomes[row["id"]][0]
-        if outcome in ("KILLED", "EQUIVALENT"):
-            continue
-        if row["id"] in waivers and outcome == "SURVIVED":
-            print("run: row %s survives, waived: %s" % (row["id"], waivers[row["id"]]))
-            continue
-        print("run: row %s is %s" % (row["id"], outcome))
-        failed = True
-    return 1 if failed else 0
+    with ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        for test, (status, seconds) in zip(tests, pool.map(timed, tests)):
+            limits[test] = TIME_FACTOR * max(seconds, 1.0) + TIME_MARGIN if status == 0 else None
+            print("run: %s %s on the unchanged RTL in %.0f s" %
+                  (test, "passes" if status == 0 else "fails, its rows cannot be judged,", seconds))
+    return limits
 
 
-def record(outcomes, added, waivers):
-    with open(TABLE) as handle:
+def record(path, outcomes, added, waivers):
+    """Outcomes into the result column of the table."""
+    with open(path) as handle:
         lines = handle.read().split("\n")
     columns = None
     for index, text in enumerate(lines):
@@ -299,20 +198,82 @@ def record(outcomes, added, waivers):
         if columns is None:
             columns = fields
             continue
-        row = dict(zip(columns, fields))
-        if row["id"] not in outcomes:
+        row_id = fields[columns.index("id")]
+        if row_id not in outcomes:
             continue
-        outcome, _, detail = outcomes[row["id"]]
+        outcome, _, detail = outcomes[row_id]
         if outcome == "KILLED" and detail.startswith("by "):
-            outcome = "KILLED by added test %s" % added[row["id"]]
+            outcome = "KILLED by added test %s" % added[row_id]
         elif outcome == "EQUIVALENT":
-            outcome = "EQUIVALENT, eqy proof with %s/%s.match" % (EQUIV_DIR, row["id"])
-        elif outcome == "SURVIVED" and row["id"] in waivers:
-            outcome = "SURVIVED, WAIVED: " + waivers[row["id"]]
+            outcome = "EQUIVALENT, eqy proof with %s/%s.match" % (EQUIV_DIR, row_id)
+        elif outcome == "SURVIVED" and row_id in waivers:
+            outcome = "SURVIVED, WAIVED: " + waivers[row_id]
         fields[columns.index("result")] = outcome
         lines[index] = "\t".join(fields)
-    with open(TABLE, "w") as handle:
+    with open(path, "w") as handle:
         handle.write("\n".join(lines))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--units", default="", help="units to run, separated by spaces")
+    parser.add_argument("--ids", default="", help="row ids to run, separated by spaces")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--added-tests", default="dv/mutants/added_tests.tsv")
+    parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
+    parser.add_argument("--filelist", default="rtl/mms_rx.f", help="file list that a copy must build")
+    parser.add_argument("--top", default="mms_rx")
+    parser.add_argument("--record", action="store_true",
+                        help="write each outcome into the result column of the table")
+    options = parser.parse_args()
+    os.chdir(subprocess.run(["git", "rev-parse", "--show-toplevel"], capture_output=True, text=True,
+                            check=True).stdout.strip())
+    os.makedirs(WORK, exist_ok=True)
+
+    rows = read_table(options.table)
+    added = read_pairs(options.added_tests)
+    waivers = read_pairs(options.waivers)
+    rows = [row for row in rows if (not options.units.split() or row["unit"] in options.units.split())
+            and (not options.ids.split() or row["id"] in options.ids.split())]
+    if not rows:
+        sys.exit("run: no row selected")
+
+    limits = baseline(rows, added, options)
+    with ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        results = pool.map(lambda row: judge(row, limits, added, options), rows)
+        outcomes = {}
+        for row, result in zip(rows, results):
+            outcomes[row["id"]] = result
+            print("%3s %-9s %-8s %-24s %-11s %s" % (row["id"], row["unit"], row["kind"], row["test"],
+                                                    result[0], result[2]))
+
+    with open(os.path.join(WORK, "results.tsv"), "w") as handle:
+        handle.write("id\tunit\tkind\ttest\toutcome\tseconds\tdetail\n")
+        for row in rows:
+            outcome, seconds, detail = outcomes[row["id"]]
+            handle.write("%s\t%s\t%s\t%s\t%s\t%.1f\t%s\n" %
+                         (row["id"], row["unit"], row["kind"], row["test"], outcome, seconds, detail))
+    count = {name: sum(value[0] == name for value in outcomes.values())
+             for name in ("KILLED", "SURVIVED", "EQUIVALENT")}
+    waived = [row for row in rows if row["id"] in waivers]
+    print("mutants: %d killed, %d survived, %d other (%d proved equivalent; %d rows waived)" %
+          (count["KILLED"], count["SURVIVED"], len(rows) - count["KILLED"] - count["SURVIVED"],
+           count["EQUIVALENT"], len(waived)))
+    if options.record:
+        record(options.table, outcomes, added, waivers)
+
+    failed = len(waived) > MAX_WAIVED
+    if failed:
+        print("run: %d rows waived, at most %d may be" % (len(waived), MAX_WAIVED))
+    for row in rows:
+        outcome = outcomes[row["id"]][0]
+        if outcome == "SURVIVED" and row["id"] in waivers:
+            print("run: row %s survives, waived: %s" % (row["id"], waivers[row["id"]]))
+        elif outcome not in ("KILLED", "EQUIVALENT"):
+            print("run: row %s is %s" % (row["id"], outcome))
+            failed = True
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
