@@ -41,6 +41,8 @@ module mms_txq (
   localparam [TXQ_LEVEL_W-1:0] LEVEL_FULL = TXQ_DEPTH[TXQ_LEVEL_W-1:0];
   localparam [TXQ_LEVEL_W-1:0] LEVEL_ONE = {{(TXQ_LEVEL_W - 1) {1'b0}}, 1'b1};
   localparam [TX_KEEP_W-1:0] KEEP_ALL = {TX_KEEP_W{1'b1}};
+  localparam [TX_BYTES_W-1:0] BEAT_BYTES = 3'd4;
+  localparam [TX_LEN_W-1:0] BEAT_OCTETS = 14'd4;
 
   // Entry fields
   localparam integer ENTRY_DATA_LSB = 0;
@@ -52,32 +54,34 @@ module mms_txq (
   localparam integer ENTRY_LEN_LSB = ENTRY_FIRST + 1;
 
   // Pointers carry a wrap bit above the RAM address
-  reg  [TXQ_LEVEL_W-1:0] txq_wr_ptr_q;
-  reg  [TXQ_LEVEL_W-1:0] txq_rd_ptr_q;
-  reg  [TXQ_LEVEL_W-1:0] txq_ends_wr_q;
-  reg  [TXQ_LEVEL_W-1:0] txq_ends_rd_q;
-  reg                    txq_tready_q;
+  reg [TXQ_LEVEL_W-1:0] txq_wr_ptr_q;
+  reg [TXQ_LEVEL_W-1:0] txq_rd_ptr_q;
+  reg [TXQ_LEVEL_W-1:0] txq_ends_wr_q;
+  reg [TXQ_LEVEL_W-1:0] txq_ends_rd_q;
+  reg txq_tready_q;
 
-  reg                    txq_mid_q;
-  reg                    txq_drop_q;
-  reg  [   TX_LEN_W-1:0] txq_count_q;
-  reg  [   TX_LEN_W-1:0] txq_frame_len_q;
+  reg txq_mid_q;
+  reg txq_drop_q;
+  reg [TX_LEN_W-1:0] txq_remain_q;
+  reg [TX_LEN_W-1:0] txq_frame_len_q;
 
-  reg                    txq_head_valid_q;
-  reg  [TXQ_ENTRY_W-1:0] txq_head_q;
-  reg                    txq_offer_q;
+  reg txq_head_valid_q;
+  reg [TXQ_ENTRY_W-1:0] txq_head_q;
+  reg txq_offer_q;
 
-  reg  [ TX_BYTES_W-1:0] wr_bytes;
+  reg [TX_BYTES_W-1:0] wr_bytes;
   wire [TXQ_ENTRY_W-1:0] wr_entry;
   wire [TXQ_ENTRY_W-1:0] ram_rd_data;
   wire [TXQ_LEVEL_W-1:0] ends_rd_data;
 
-  // Write side checks
-  wire                   wr_accept = s_tvalid && txq_tready_q;
-  wire                   wr_first = !txq_mid_q;
-  wire [   TX_LEN_W-1:0] wr_len = wr_first ? s_tuser[TX_TUSER_LEN_LSB+:TX_LEN_W] : txq_frame_len_q;
-  wire [   TX_LEN_W-1:0] wr_count_before = wr_first ? {TX_LEN_W{1'b0}} : txq_count_q;
-  wire [     TX_LEN_W:0] wr_total = {1'b0, wr_count_before} + {{(TX_LEN_W - 2) {1'b0}}, wr_bytes};
+  // Write side checks. The octets still due before this beat are kept in a
+  // register, so the beat is only compared with them and no adder sits
+  // between the client pins and the error flag.
+  wire wr_accept = s_tvalid && txq_tready_q;
+  wire wr_first = !txq_mid_q;
+  wire [TX_LEN_W-1:0] wr_len = wr_first ? s_tuser[TX_TUSER_LEN_LSB+:TX_LEN_W] : txq_frame_len_q;
+  wire [TX_LEN_W-1:0] wr_remain = wr_first ? s_tuser[TX_TUSER_LEN_LSB+:TX_LEN_W] : txq_remain_q;
+  wire wr_remain_small = wr_remain[TX_LEN_W-1:TX_BYTES_W] == {(TX_LEN_W - TX_BYTES_W) {1'b0}};
 
   always @(*) begin
     case (s_tkeep)
@@ -91,7 +95,8 @@ module mms_txq (
 
   // A zero length fails one of the two length compares whatever the keep
   wire wr_keep_err = s_tlast ? (wr_bytes == 3'd0) : (s_tkeep != KEEP_ALL);
-  wire wr_len_err = s_tlast ? (wr_total != {1'b0, wr_len}) : (wr_total >= {1'b0, wr_len});
+  wire wr_len_err = s_tlast ? !(wr_remain_small && (wr_remain[TX_BYTES_W-1:0] == wr_bytes)) :
+      (wr_remain_small && (wr_remain[TX_BYTES_W-1:0] <= BEAT_BYTES));
   wire wr_err = wr_keep_err || wr_len_err;
 
   assign wr_entry[ENTRY_DATA_LSB+:TX_DATA_W] = s_tdata;
@@ -121,9 +126,12 @@ module mms_txq (
   wire wr_store = wr_accept && !txq_drop_q && !flush_client;
   wire wr_store_last = wr_store && wr_entry[ENTRY_LAST];
 
-  // The read address follows registers only; a held head prefetches its
-  // successor.
-  wire [ TXQ_ADDR_W-1:0] ram_rd_addr =
+  // A held head prefetches its successor, so a pop never steers the read
+  // address. A flush reads the entry after the frame's stored last entry.
+  // When the flush comes with the pop of that last entry, both addresses
+  // are the same, so the raw flush input is enough to select.
+  wire [TXQ_ADDR_W-1:0] ends_next_addr = ends_rd_data[TXQ_ADDR_W-1:0] + 1'b1;
+  wire [ TXQ_ADDR_W-1:0] ram_rd_addr = merge_flush ? ends_next_addr :
       txq_rd_ptr_q[TXQ_ADDR_W-1:0] + {{(TXQ_ADDR_W - 1) {1'b0}}, txq_head_valid_q};
 
   mms_ram_1r1w #(
@@ -183,7 +191,7 @@ module mms_txq (
       txq_rd_ptr_q  <= rd_ptr_next;
       txq_ends_wr_q <= txq_ends_wr_q + {{(TXQ_LEVEL_W - 1) {1'b0}}, wr_store_last};
       txq_ends_rd_q <= txq_ends_rd_q + {{(TXQ_LEVEL_W - 1) {1'b0}}, ends_advance};
-      txq_tready_q  <= (level_next != LEVEL_FULL) || drop_next;
+      txq_tready_q  <= level_next != LEVEL_FULL;
     end
   end
 
@@ -192,7 +200,7 @@ module mms_txq (
     if (!rst_n) begin
       txq_mid_q       <= 1'b0;
       txq_drop_q      <= 1'b0;
-      txq_count_q     <= {TX_LEN_W{1'b0}};
+      txq_remain_q    <= {TX_LEN_W{1'b0}};
       txq_frame_len_q <= {TX_LEN_W{1'b0}};
     end else begin
       if (wr_accept) begin
@@ -202,18 +210,18 @@ module mms_txq (
       txq_drop_q <= drop_next;
 
       if (wr_store) begin
-        txq_count_q     <= wr_total[TX_LEN_W-1:0];
+        txq_remain_q    <= wr_remain - BEAT_OCTETS;
         txq_frame_len_q <= wr_len;
       end
     end
   end
 
   // Head register and start rule. Both look at the level left after this
-  // edge's pop but before its write, so a beat written at edge e is at the
-  // head and counted no earlier than the second edge after it.
-  wire head_hold = txq_head_valid_q && !pop;
-  wire [TXQ_LEVEL_W-1:0] load_level = level - {{(TXQ_LEVEL_W - 1) {1'b0}}, txq_head_valid_q};
-  wire [TXQ_LEVEL_W-1:0] load_ends = ends_count - {{(TXQ_LEVEL_W - 1) {1'b0}}, pop_last};
+  // edge's pop or flush but before its write, so a beat written at edge e is
+  // at the head and counted no earlier than the second edge after it.
+  wire head_hold = txq_head_valid_q && !pop && !flush;
+  wire [TXQ_LEVEL_W-1:0] load_level = txq_wr_ptr_q - rd_ptr_next;
+  wire [TXQ_LEVEL_W-1:0] load_ends = ends_count - {{(TXQ_LEVEL_W - 1) {1'b0}}, ends_advance};
   wire [TXQ_LEVEL_W-1:0] start_level = {1'b0, cfg_start_words};
   wire load_valid = load_level != {TXQ_LEVEL_W{1'b0}};
   wire load_offer = load_valid && ram_rd_data[ENTRY_FIRST] &&
@@ -226,18 +234,12 @@ module mms_txq (
       txq_head_q       <= {TXQ_ENTRY_W{1'b0}};
       txq_offer_q      <= 1'b0;
     end else begin
-      if (flush) begin
-        txq_head_valid_q <= 1'b0;
-        txq_offer_q      <= 1'b0;
-      end else if (head_hold) begin
+      if (head_hold) begin
         txq_offer_q <= hold_offer;
       end else begin
         txq_head_valid_q <= load_valid;
+        txq_head_q       <= ram_rd_data;
         txq_offer_q      <= load_offer;
-      end
-
-      if (!head_hold) begin
-        txq_head_q <= ram_rd_data;
       end
     end
   end

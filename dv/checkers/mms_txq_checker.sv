@@ -55,7 +55,6 @@ module mms_txq_checker (
   int unsigned model_frame_len;
   int unsigned model_total;
   longint unsigned edge_count;
-  logic flush_bubble;
   logic [4:0] start_prev;
 
   function automatic int unsigned keep_bytes(logic [3:0] keep);
@@ -91,7 +90,6 @@ module mms_txq_checker (
       model_frame_len <= 0;
       model_total     <= 0;
       edge_count      <= 0;
-      flush_bubble    <= 1'b0;
       start_prev      <= '0;
     end else begin
       head_after   = model_head;
@@ -155,12 +153,11 @@ module mms_txq_checker (
         drop_after = 1'b1;
       end
 
-      model_head   <= head_after;
-      model_count  <= count_after;
-      model_drop   <= drop_after;
-      edge_count   <= edge_count + 1;
-      flush_bubble <= flush_now;
-      start_prev   <= cfg_start_words;
+      model_head  <= head_after;
+      model_count <= count_after;
+      model_drop  <= drop_after;
+      edge_count  <= edge_count + 1;
+      start_prev  <= cfg_start_words;
     end
   end
 
@@ -190,6 +187,11 @@ module mms_txq_checker (
       {s_tdata, s_tkeep, s_tlast, s_tuser}
   ));
 
+  a_tready_level :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> s_tready == (int'(level) < TXQ_DEPTH));
+
   a_tready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_tready);
 
@@ -216,8 +218,7 @@ module mms_txq_checker (
 
   // Head in order, at the head from the second edge after its write
   a_valid_model :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      txq_valid == (!flush_bubble && old_count != 0));
+  assert property (@(posedge clk) disable iff (!rst_n) txq_valid == (old_count != 0));
 
   a_head_model :
   assert property (@(posedge clk) disable iff (!rst_n)
