@@ -35,6 +35,7 @@ module mms_verify (
   reg vfy_verify_q;
   reg verify_next;
   reg vfy_respond_q;
+  reg vfy_p_active_q;
   reg vfy_timer_run_q;
   reg [VERIFY_TIME_W-1:0] vfy_timer_q;
   reg [VERIFY_LIMIT_W-1:0] vfy_sent_q;
@@ -84,7 +85,7 @@ module mms_verify (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vfy_status_q <= VSTAT_DISABLED;
+      vfy_status_q <= VSTAT_INITIAL;
       vfy_verify_q <= 1'b0;
     end else begin
       vfy_status_q <= status_next;
@@ -118,20 +119,31 @@ module mms_verify (
     end
   end
 
-  // Respond request, where a verify in the start cycle raises a new one
+  // Respond request, where a verify in the start cycle raises a new one.
+  // Preemption disabled or the link down drops it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vfy_respond_q <= 1'b0;
     end else begin
-      vfy_respond_q <= (vfy_respond_q && !merge_respond_start) ||
-          (vr_verify_rcvd && cfg_pre_en && link_up);
+      vfy_respond_q <= cfg_pre_en && link_up &&
+          ((vfy_respond_q && !merge_respond_start) || vr_verify_rcvd);
     end
   end
 
-  assign vfy_verify_req = vfy_verify_q && !gcl_hold;
+  // p_active is registered like the status, so a link change reaches merge
+  // no earlier than the cycle after it was sampled.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vfy_p_active_q <= 1'b0;
+    end else begin
+      vfy_p_active_q <= cfg_pre_en && link_up &&
+          ((status_next == VSTAT_SUCCEEDED) || cfg_verify_dis);
+    end
+  end
+
+  assign vfy_verify_req  = vfy_verify_q && !gcl_hold;
   assign vfy_respond_req = vfy_respond_q && !gcl_hold;
-  assign vfy_p_active = cfg_pre_en && link_up &&
-      ((vfy_status_q == VSTAT_SUCCEEDED) || cfg_verify_dis);
-  assign vfy_status = vfy_status_q;
+  assign vfy_p_active    = vfy_p_active_q;
+  assign vfy_status      = vfy_status_q;
 
 endmodule

@@ -67,8 +67,8 @@ module mms_verify_checker (
         timer_cycles <= timer_cycles + 1;
       end
 
-      model_respond <= (model_respond && !merge_respond_start) ||
-          (vr_verify_rcvd && cfg_pre_en && link_up);
+      model_respond <= cfg_pre_en && link_up &&
+          ((model_respond && !merge_respond_start) || vr_verify_rcvd);
     end
   end
 
@@ -134,10 +134,20 @@ module mms_verify_checker (
   a_hold_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) gcl_hold |-> !vfy_verify_req && !vfy_respond_req);
 
-  // Preemption active
+  // Preemption active, one cycle after its causes
   a_p_active :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      vfy_p_active == (cfg_pre_en && link_up && (vfy_status == VSTAT_SUCCEEDED || cfg_verify_dis)));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> vfy_p_active == ($past(
+      cfg_pre_en && link_up
+  ) && (vfy_status == VSTAT_SUCCEEDED || $past(
+      cfg_verify_dis
+  ))));
+
+  a_reset_status :
+  assert property (@(posedge clk) $rose(
+      rst_n
+  ) |-> vfy_status == VSTAT_INITIAL && !vfy_p_active && !vfy_verify_q && !model_respond);
 
   c_succeeded :
   cover property (@(posedge clk) disable iff (!rst_n) vfy_status == VSTAT_SUCCEEDED);
