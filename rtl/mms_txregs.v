@@ -149,7 +149,7 @@ module mms_txregs (
   reg [TX_APB_DATA_W-1:0] read_data;
 
   // Decode
-  wire apb_access = psel && penable;
+  wire apb_access = psel && penable && rst_n;
   wire [CNT_INDEX_W-1:0] cnt_index = apb_waddr_q[CNT_INDEX_W-1:0];
   wire [CNT_PAGE_W-1:0] apb_page = apb_waddr_q[WORD_ADDR_W-1:WORD_ADDR_W-CNT_PAGE_W];
   wire cnt_slot_high = apb_waddr_q[WORD_ADDR_W-CNT_PAGE_W-1:CNT_INDEX_W] != 2'b00;
@@ -205,7 +205,7 @@ module mms_txregs (
 
   // APB response
   assign pready  = rst_n;
-  assign pslverr = apb_access && pready && (apb_write_q ? write_bad : read_bad);
+  assign pslverr = apb_access && (apb_write_q ? write_bad : read_bad);
   assign prdata  = (apb_read && !read_bad) ? read_data : {TX_APB_DATA_W{1'b0}};
 
   // Configuration

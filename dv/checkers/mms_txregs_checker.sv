@@ -129,6 +129,9 @@ module mms_txregs_checker (
   a_pready_is_reset :
   assert property (@(posedge clk) pready == rst_n);
 
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pslverr && prdata == '0);
+
   a_slverr_in_access :
   assert property (@(posedge clk) pslverr |-> psel && penable && pready);
 

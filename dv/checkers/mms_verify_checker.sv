@@ -72,42 +72,44 @@ module mms_verify_checker (
     end
   end
 
-  // Legal statuses and transitions
+  // Legal statuses and transitions. The synchronized reset rises at a clock
+  // edge, so each antecedent also takes rst_n as sampled there; else an
+  // attempt started at that edge would expect a step the unit did not take.
   a_status_legal :
   assert property (@(posedge clk) disable iff (!rst_n) vfy_status <= VSTAT_FAILED);
 
   a_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) disabled |=> vfy_status == VSTAT_DISABLED);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && disabled |=> vfy_status == VSTAT_DISABLED);
 
   a_link_down :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !disabled && !link_up |=> vfy_status == VSTAT_INITIAL);
+      rst_n && !disabled && !link_up |=> vfy_status == VSTAT_INITIAL);
 
   a_leave_disabled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enabled_up && vfy_status == VSTAT_DISABLED |=> vfy_status == VSTAT_INITIAL);
+      rst_n && enabled_up && vfy_status == VSTAT_DISABLED |=> vfy_status == VSTAT_INITIAL);
 
   a_start_verifying :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enabled_up && vfy_status == VSTAT_INITIAL |=> verifying && vfy_verify_q);
+      rst_n && enabled_up && vfy_status == VSTAT_INITIAL |=> verifying && vfy_verify_q);
 
   a_succeed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enabled_up && verifying && vr_respond_rcvd |=> vfy_status == VSTAT_SUCCEEDED && !vfy_verify_q);
+      rst_n && enabled_up && verifying && vr_respond_rcvd |=> vfy_status == VSTAT_SUCCEEDED && !vfy_verify_q);
 
   a_retry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enabled_up && verifying && !vr_respond_rcvd && expiry_now && sent < int'(cfg_verify_limit)
+      rst_n && enabled_up && verifying && !vr_respond_rcvd && expiry_now && sent < int'(cfg_verify_limit)
       |=> verifying && vfy_verify_q);
 
   a_fail :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enabled_up && verifying && !vr_respond_rcvd && expiry_now && sent >= int'(cfg_verify_limit)
+      rst_n && enabled_up && verifying && !vr_respond_rcvd && expiry_now && sent >= int'(cfg_verify_limit)
       |=> vfy_status == VSTAT_FAILED && !vfy_verify_q);
 
   a_keep_verifying :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enabled_up && verifying && !vr_respond_rcvd && !expiry_now |=> verifying &&
+      rst_n && enabled_up && verifying && !vr_respond_rcvd && !expiry_now |=> verifying &&
       vfy_verify_q == ($past(
       vfy_verify_q
   ) && !$past(
@@ -116,7 +118,7 @@ module mms_verify_checker (
 
   a_final_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enabled_up && vfy_status inside {VSTAT_SUCCEEDED, VSTAT_FAILED} |=> $stable(
+      rst_n && enabled_up && vfy_status inside {VSTAT_SUCCEEDED, VSTAT_FAILED} |=> $stable(
       vfy_status
   ));
 
