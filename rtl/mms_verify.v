@@ -104,9 +104,15 @@ module mms_verify (
         vfy_timer_run_q <= 1'b0;
       end else if (verify_start) begin
         vfy_timer_run_q <= 1'b1;
-        vfy_timer_q     <= cfg_verify_time;
       end else if (expired) begin
         vfy_timer_run_q <= 1'b0;
+      end
+
+      // The count runs on its own flag only and keeps the status decode off
+      // its carry chain. Whatever it holds once stopped is reloaded at the
+      // next start.
+      if (verify_start) begin
+        vfy_timer_q <= cfg_verify_time;
       end else if (vfy_timer_run_q) begin
         vfy_timer_q <= vfy_timer_q - 1'b1;
       end
