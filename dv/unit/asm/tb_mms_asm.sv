@@ -1,5 +1,4 @@
-// Unit testbench of mms_asm: a fragmenter drives the crc bundle, a model of
-// the assembly rules predicts every frame and counter
+// Unit testbench of mms_asm, checked against the assembly rules of the interface specification
 
 module tb_mms_asm;
 
@@ -9,45 +8,16 @@ module tb_mms_asm;
   `include "mms_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam int ST_IDLE = 0;
-  localparam int ST_OPEN = 1;
-  localparam int ST_PENDING = 2;
-  localparam int ST_DISCARD = 3;
-
-  localparam int MIN_DATA = C99_MIN_FRAME_LEN - 4;
   localparam int WAIT_MAX = (1 << WAIT_W) - 1;
   localparam int WATCHDOG_CYCLES = 4_000_000;
 
-  // Rule coverage, one entry per row of the assembly rules and per wait rule
-  localparam int ROW_IDLE_S = 0;
-  localparam int ROW_IDLE_C = 1;
-  localparam int ROW_OPEN_C_MATCH = 2;
-  localparam int ROW_OPEN_C_OTHER = 3;
-  localparam int ROW_OPEN_S = 4;
-  localparam int ROW_OPEN_NONFINAL = 5;
-  localparam int ROW_OPEN_FINAL = 6;
-  localparam int ROW_OPEN_BAD = 7;
-  localparam int ROW_OPEN_OTHER = 8;
-  localparam int ROW_PEND_S = 9;
-  localparam int ROW_PEND_C_REJ = 10;
-  localparam int ROW_PEND_OTHER = 11;
-  localparam int ROW_DISC_C_MATCH = 12;
-  localparam int ROW_DISC_C_OTHER = 13;
-  localparam int ROW_DISC_S = 14;
-  localparam int ROW_DISC_OTHER = 15;
-  localparam int ROW_OPEN_TIMEOUT = 16;
-  localparam int ROW_PEND_CONFIRM = 17;
-  localparam int ROW_PEND_RESUME = 18;
-  localparam int ROW_DISC_TIMEOUT = 19;
-  localparam int ROW_PRE_EN_OPEN = 20;
-  localparam int ROW_PRE_EN_PEND = 21;
-  localparam int ROW_PRE_EN_DISC = 22;
-  localparam int ROW_ZERO_START = 23;
-  localparam int ROW_CUT = 24;
-  localparam int ROW_PEND_LINE = 25;
-  localparam int ROW_LINE_OTHER = 26;
-  localparam int ROW_NUM = 27;
+  // Stimulus keeps this many words away from every expiry, because an expiry
+  // may act up to 16 words late and the unit sees each word a step or two
+  // after the line does
+  localparam int MARGIN_BEFORE = 3;
+  localparam int MARGIN_AFTER = 18;
 
+  // Counter events of the unit
   localparam int C_GOOD = 0;
   localparam int C_FCS = 1;
   localparam int C_RUNT = 2;
@@ -61,12 +31,65 @@ module tb_mms_asm;
   localparam int C_FRAG_RX = 10;
   localparam int C_NUM = 11;
 
-  // Close causes in the model
-  localparam int CAUSE_ASM = 0;
-  localparam int CAUSE_TIMEOUT = 1;
-  localparam int CAUSE_ERR = 2;
-  localparam int CAUSE_RELEASE = 3;
-  localparam int CAUSE_UNCONF = 4;
+  function automatic string counter_name(input int index);
+    case (index)
+      C_GOOD: return "PRE_GOOD";
+      C_FCS: return "PRE_FCS_ERR";
+      C_RUNT: return "PRE_RUNT";
+      C_OVERSIZE: return "PRE_OVERSIZE";
+      C_PHY: return "PRE_PHY_ERR";
+      C_UNCONF: return "PRE_UNCONFIRMED";
+      C_TIMEOUT: return "PRE_TIMEOUT";
+      C_SMD_ERR: return "SMD_ERR";
+      C_ASM_ERR: return "ASM_ERR";
+      C_ASM_OK: return "ASM_OK";
+      default: return "FRAG_RX";
+    endcase
+  endfunction
+
+  // Close statuses
+  localparam bit [7:0] S_GOOD = 8'h01 << ST_GOOD;
+  localparam bit [7:0] S_FCS = 8'h01 << ST_FCS_ERR;
+  localparam bit [7:0] S_RUNT = 8'h01 << ST_RUNT;
+  localparam bit [7:0] S_OVS = 8'h01 << ST_OVERSIZE;
+  localparam bit [7:0] S_PHY = 8'h01 << ST_PHY_ERR;
+  localparam bit [7:0] S_ASM = 8'h01 << ST_ASM_ERR;
+  localparam bit [7:0] S_UNC = 8'h01 << ST_UNCONFIRMED;
+
+  // Rules of the specification that every seed must exercise
+  typedef enum int {
+    RULE_IDLE_START,
+    RULE_IDLE_CONT,
+    RULE_IDLE_OTHER,
+    RULE_OPEN_CONT_MATCH,
+    RULE_OPEN_CONT_OTHER,
+    RULE_OPEN_START,
+    RULE_OPEN_NONFINAL,
+    RULE_OPEN_FINAL,
+    RULE_OPEN_BROKEN,
+    RULE_OPEN_OTHER,
+    RULE_PENDING_START,
+    RULE_PENDING_CONT,
+    RULE_PENDING_REJECT,
+    RULE_PENDING_LINE_ERR,
+    RULE_PENDING_PASS,
+    RULE_DISCARDING_CONT_MATCH,
+    RULE_DISCARDING_CONT_OTHER,
+    RULE_DISCARDING_START,
+    RULE_DISCARDING_OTHER,
+    RULE_DISCARDING_END,
+    RULE_RESUME_OPEN,
+    RULE_CONFIRM_PENDING,
+    RULE_RESUME_PENDING,
+    RULE_RESUME_DISCARDING,
+    RULE_PRE_EN_OPEN,
+    RULE_PRE_EN_PENDING,
+    RULE_PRE_EN_DISCARDING,
+    RULE_CUT,
+    RULE_LAST_BEAT_CUT,
+    RULE_EMPTY_START,
+    RULE_NUM
+  } rule_e;
 
   typedef struct {
     bit        set_regs;
@@ -188,6 +211,8 @@ module tb_mms_asm;
   int    passed;
   int    failed;
   int    frames_checked;
+  int    failed_at_start;
+  int    frames_at_start;
   string test_name;
 
   function automatic void fail(input string msg);
@@ -196,296 +221,431 @@ module tb_mms_asm;
   endfunction
 
   // ------------------------------------------------------------------
-  // Reference model of the assembly rules, fed step by step
+  // Expected values
   // ------------------------------------------------------------------
 
-  int                  m_state;
-  bit           [ 1:0] m_x;
-  bit           [ 1:0] m_f;
-  bit                  m_had_cont;
-  byte unsigned        m_bytes    [      $];
-  bit           [63:0] m_ts;
-  int                  m_max;
-  bit                  m_track;
-  bit                  m_pkt_data;
-  int unsigned         m_count;
-  bit                  m_busy;
-  bit                  m_pre_en;
-  int                  m_max_live;
-  int                  m_cw_live;
-  int                  m_rt_live;
-  int                  m_max_hdr;
-  int                  m_cw;
-  int                  m_rt;
-  int                  m_cnt      [  C_NUM];
-  bit           [ 7:0] m_close_log[      $];
-  bit                  m_rows     [ROW_NUM];
-  frame_t              expected   [      $];
+  // Frames, closes and counter events follow the section Preemptable frames of
+  // the receive block's interface specification. The model takes one step per
+  // accepted word as the unit sees it: the s3 word with its class and end
+  // event, the line error of that word, and W0 marked in the step in which it
+  // reaches s3.
 
-  function automatic void model_reset();
-    m_state = ST_IDLE;
-    m_x = 0;
-    m_f = 0;
-    m_had_cont = 0;
-    m_bytes.delete();
-    m_ts = 0;
-    m_max = MAX_LEN_RESET;
-    m_track = 0;
-    m_pkt_data = 0;
-    m_count = 0;
-    m_busy = 0;
-    m_pre_en = 1;
-    m_max_live = MAX_LEN_RESET;
-    m_cw_live = CONFIRM_WAIT_RESET;
-    m_rt_live = RESUME_TIMEOUT_RESET;
-    m_max_hdr = MAX_LEN_RESET;
-    m_cw = CONFIRM_WAIT_RESET;
-    m_rt = RESUME_TIMEOUT_RESET;
-    foreach (m_cnt[i]) m_cnt[i] = 0;
-    m_close_log.delete();
+  typedef enum int {
+    ASSEMBLY_IDLE,
+    ASSEMBLY_OPEN,
+    ASSEMBLY_PENDING,
+    ASSEMBLY_DISCARDING
+  } assembly_e;
+
+  // What the fragment on the line does with its octets and its verdict
+  typedef enum int {
+    ROLE_NONE,
+    ROLE_APPEND,
+    ROLE_DISCARD
+  } role_e;
+
+  // Assembly state and the frame in hand
+  assembly_e           assembly;
+  bit           [ 1:0] frame_number;
+  bit           [ 1:0] frag_count;
+  byte unsigned        frame_octets    [       $];
+  bit           [63:0] frame_ts;
+  int                  frame_max;
+  bit                  frame_continued;
+
+  // mPacket on the line
+  bit                  receiving;
+  bit                  header_known;
+  bit                  header_express;
+  role_e               role;
+  bit                  role_start;
+  bit                  role_data;
+  bit                  start_in_margin;
+  int                  expired_value;
+  assembly_e           expired_from;
+
+  // Waits and registers
+  int                  wait_count;
+  bit                  wait_frozen;
+  int                  confirm_latched;
+  int                  resume_latched;
+  int                  max_latched;
+  bit                  pre_en_live;
+  int                  max_live;
+  int                  confirm_live;
+  int                  resume_live;
+
+  // Predictions
+  int                  expected_counts [   C_NUM];
+  bit           [ 7:0] closes          [       $];
+  frame_t              expected        [       $];
+  bit                  rule_seen       [RULE_NUM];
+
+  function automatic void predict_reset();
+    assembly = ASSEMBLY_IDLE;
+    frame_number = 0;
+    frag_count = 0;
+    frame_octets.delete();
+    frame_ts = 0;
+    frame_max = int'(MAX_LEN_RESET);
+    frame_continued = 0;
+    receiving = 0;
+    header_known = 0;
+    header_express = 0;
+    role = ROLE_NONE;
+    role_start = 0;
+    role_data = 0;
+    start_in_margin = 0;
+    expired_value = -1;
+    expired_from = ASSEMBLY_IDLE;
+    wait_count = 0;
+    wait_frozen = 0;
+    confirm_latched = int'(CONFIRM_WAIT_RESET);
+    resume_latched = int'(RESUME_TIMEOUT_RESET);
+    max_latched = int'(MAX_LEN_RESET);
+    pre_en_live = 1;
+    max_live = int'(MAX_LEN_RESET);
+    confirm_live = int'(CONFIRM_WAIT_RESET);
+    resume_live = int'(RESUME_TIMEOUT_RESET);
+    foreach (expected_counts[i]) expected_counts[i] = 0;
+    closes.delete();
     expected.delete();
   endfunction
 
-  function automatic bit model_short();
-    return m_bytes.size() < MIN_DATA;
+  function automatic bit near_wait(input int value);
+    return wait_count + MARGIN_BEFORE >= value && wait_count <= value + MARGIN_AFTER;
   endfunction
 
-  // Close the frame in hand. Open frames flush their residual octets as one
-  // more beat, which is checked against the maximum like every beat.
-  function automatic void model_close(input bit [7:0] status_in, input int cause);
-    bit [7:0] status;
-    frame_t frame;
-    status = status_in;
-    if (m_state == ST_OPEN && (m_bytes.size() % 4) != 0 && m_bytes.size() + 4 > m_max)
-      status = 8'h01 << ST_OVERSIZE;
-    if (status[ST_OVERSIZE]) m_cnt[C_OVERSIZE]++;
-    if (status[ST_ASM_ERR]) m_cnt[C_ASM_ERR]++;
-    if (status[ST_FCS_ERR]) m_cnt[C_FCS]++;
-    if (status[ST_PHY_ERR]) m_cnt[C_PHY]++;
-    if (status[ST_RUNT]) m_cnt[C_RUNT]++;
-    if (status[ST_UNCONFIRMED]) m_cnt[C_UNCONF]++;
-    if (status[ST_GOOD]) begin
-      m_cnt[C_GOOD]++;
-      if (m_had_cont) m_cnt[C_ASM_OK]++;
+  // Stimulus keeps clear of both waits whatever the state
+  function automatic bit wait_in_margin();
+    return !wait_frozen && (near_wait(confirm_latched) || near_wait(resume_latched));
+  endfunction
+
+  // The wait that the current state expires on, or -1
+  function automatic int due_value();
+    case (assembly)
+      ASSEMBLY_OPEN, ASSEMBLY_DISCARDING: return resume_latched;
+      ASSEMBLY_PENDING:
+      return (confirm_latched < resume_latched) ? confirm_latched : resume_latched;
+      default: return -1;
+    endcase
+  endfunction
+
+  // An event here could meet an expiry that the unit takes a few words
+  // earlier or up to 16 words later than the model. A line error matters only
+  // to a pending frame.
+  function automatic bit expiry_race(input bit line_error);
+    bit approaching;
+    bit recent;
+    if (wait_frozen) return 0;
+    approaching = due_value() >= 0 && wait_count + MARGIN_BEFORE >= due_value();
+    recent = expired_value >= 0 && wait_count <= expired_value + MARGIN_AFTER;
+    if (line_error)
+      return (assembly == ASSEMBLY_PENDING && approaching) ||
+          (recent && expired_from == ASSEMBLY_PENDING);
+    return approaching || recent;
+  endfunction
+
+  function automatic bit frame_short();
+    return frame_octets.size() + 4 < C99_MIN_FRAME_LEN;
+  endfunction
+
+  // Close the frame in hand and go idle. A partial last beat meets the length
+  // check only now, and oversize then replaces the close status.
+  function automatic void close_frame(input bit [7:0] how, input bit resume_expired);
+    frame_t       frame;
+    bit     [7:0] status;
+    int           length;
+    status = how;
+    length = frame_octets.size();
+    if (length % 4 != 0 && length + 4 > frame_max) begin
+      rule_seen[RULE_LAST_BEAT_CUT] = 1;
+      status = S_OVS;
     end
-    if (cause == CAUSE_TIMEOUT) m_cnt[C_TIMEOUT]++;
-    m_close_log.push_back(status);
-    if (m_bytes.size() > 0) begin
-      frame.data = m_bytes;
-      frame.ts = m_ts;
+
+    if (status[ST_GOOD]) expected_counts[C_GOOD]++;
+    if (status[ST_GOOD] && frame_continued) expected_counts[C_ASM_OK]++;
+    if (status[ST_FCS_ERR]) expected_counts[C_FCS]++;
+    if (status[ST_RUNT]) expected_counts[C_RUNT]++;
+    if (status[ST_OVERSIZE]) expected_counts[C_OVERSIZE]++;
+    if (status[ST_PHY_ERR]) expected_counts[C_PHY]++;
+    if (status[ST_ASM_ERR]) expected_counts[C_ASM_ERR]++;
+    if (status[ST_UNCONFIRMED]) expected_counts[C_UNCONF]++;
+    if (resume_expired) expected_counts[C_TIMEOUT]++;
+
+    closes.push_back(status);
+    if (length > 0) begin
+      frame.data = frame_octets;
+      frame.ts = frame_ts;
       frame.status = status;
       expected.push_back(frame);
     end
-    m_bytes.delete();
-    m_state = ST_IDLE;
+    frame_octets.delete();
+    assembly = ASSEMBLY_IDLE;
   endfunction
 
-  function automatic void model_release();
-    model_close(model_short() ? (8'h01 << ST_RUNT) : (8'h01 << ST_GOOD), CAUSE_RELEASE);
+  function automatic void release_frame();
+    close_frame(frame_short() ? S_RUNT : S_GOOD, 0);
   endfunction
 
-  function automatic void model_unconfirmed();
-    bit [7:0] status;
-    status = 8'h01 << ST_UNCONFIRMED;
-    if (model_short()) status[ST_RUNT] = 1'b1;
-    model_close(status, CAUSE_UNCONF);
+  function automatic void unconfirm_frame();
+    close_frame(frame_short() ? (S_UNC | S_RUNT) : S_UNC, 0);
   endfunction
 
-  function automatic void model_start(input step_t s);
+  function automatic void open_frame(input step_t s);
+    assembly = ASSEMBLY_OPEN;
+    frame_number = s.frame;
+    frag_count = 0;
+    frame_octets.delete();
+    frame_ts = s.ts;
+    frame_max = max_latched;
+    frame_continued = 0;
+  endfunction
+
+  // SMD-S or SMD-C, acting at its first data word or at its end when it has none
+  function automatic void fragment_start(input step_t s);
+    bit in_sequence;
+    role = ROLE_NONE;
+    role_start = (s.cls == CLASS_START);
+    role_data = s.word;
+
     if (s.cls == CLASS_START) begin
-      case (m_state)
-        ST_IDLE: m_rows[ROW_IDLE_S] = 1;
-        ST_OPEN: begin
-          m_rows[ROW_OPEN_S] = 1;
-          model_close(8'h01 << ST_ASM_ERR, CAUSE_ASM);
+      case (assembly)
+        ASSEMBLY_IDLE: rule_seen[RULE_IDLE_START] = 1;
+        ASSEMBLY_OPEN: begin
+          rule_seen[RULE_OPEN_START] = 1;
+          close_frame(S_ASM, 0);
         end
-        ST_PENDING: begin
-          m_rows[ROW_PEND_S] = 1;
-          model_release();
+        ASSEMBLY_PENDING: begin
+          rule_seen[RULE_PENDING_START] = 1;
+          release_frame();
         end
-        default: m_rows[ROW_DISC_S] = 1;
+        default: rule_seen[RULE_DISCARDING_START] = 1;
       endcase
-      m_state = ST_OPEN;
-      m_x = s.frame;
-      m_f = 0;
-      m_had_cont = 0;
-      m_bytes.delete();
-      m_ts = s.ts;
-      m_max = m_max_hdr;
-      m_track = 1;
-    end else begin
-      m_cnt[C_FRAG_RX]++;
-      m_track = 0;
-      case (m_state)
-        ST_IDLE: begin
-          m_rows[ROW_IDLE_C] = 1;
-          m_cnt[C_SMD_ERR]++;
-        end
-        ST_OPEN: begin
-          if (s.frame == m_x && s.frag == m_f) begin
-            m_rows[ROW_OPEN_C_MATCH] = 1;
-            m_f++;
-            m_had_cont = 1;
-            m_track = 1;
-          end else begin
-            m_rows[ROW_OPEN_C_OTHER] = 1;
-            model_close(8'h01 << ST_ASM_ERR, CAUSE_ASM);
-          end
-        end
-        ST_PENDING: begin
-          m_rows[ROW_PEND_C_REJ] = 1;
-          model_close(8'h01 << ST_ASM_ERR, CAUSE_ASM);
-        end
-        default: begin
-          if (s.frame == m_x && s.frag == m_f) begin
-            m_rows[ROW_DISC_C_MATCH] = 1;
-            m_f++;
-            m_track = 1;
-          end else begin
-            m_rows[ROW_DISC_C_OTHER] = 1;
-            m_state = ST_IDLE;
-          end
-        end
-      endcase
+      open_frame(s);
+      role = ROLE_APPEND;
+      return;
     end
+
+    expected_counts[C_FRAG_RX]++;
+    in_sequence = (s.frame == frame_number) && (s.frag == frag_count);
+    case (assembly)
+      ASSEMBLY_IDLE: begin
+        rule_seen[RULE_IDLE_CONT] = 1;
+        expected_counts[C_SMD_ERR]++;
+      end
+      ASSEMBLY_OPEN: begin
+        if (in_sequence) begin
+          rule_seen[RULE_OPEN_CONT_MATCH] = 1;
+          frag_count++;
+          frame_continued = 1;
+          role = ROLE_APPEND;
+        end else begin
+          rule_seen[RULE_OPEN_CONT_OTHER] = 1;
+          close_frame(S_ASM, 0);
+        end
+      end
+      ASSEMBLY_PENDING: begin
+        rule_seen[RULE_PENDING_CONT] = 1;
+        close_frame(S_ASM, 0);
+      end
+      default: begin
+        if (in_sequence) begin
+          rule_seen[RULE_DISCARDING_CONT_MATCH] = 1;
+          frag_count++;
+          role = ROLE_DISCARD;
+        end else begin
+          rule_seen[RULE_DISCARDING_CONT_OTHER] = 1;
+          assembly = ASSEMBLY_IDLE;
+        end
+      end
+    endcase
   endfunction
 
-  function automatic void model_append(input step_t s);
+  // Octets in lane order. A full beat past the maximum cuts the frame, and
+  // the rest of the fragment follows the discarding rules.
+  function automatic void fragment_word(input step_t s);
     int count;
     count = s.keep[3] ? 4 : s.keep[2] ? 3 : s.keep[1] ? 2 : 1;
-    for (int i = 0; i < count; i++) begin
-      if (m_state != ST_OPEN) break;
-      m_bytes.push_back(s.data[8*i+:8]);
-      if ((m_bytes.size() % 4) == 0 && m_bytes.size() + 4 > m_max) begin
-        m_rows[ROW_CUT] = 1;
-        model_close(8'h01 << ST_OVERSIZE, CAUSE_ERR);
-        m_state = ST_DISCARD;
+    for (int lane = 0; lane < count && role == ROLE_APPEND; lane++) begin
+      frame_octets.push_back(s.data[8*lane+:8]);
+      if (frame_octets.size() % 4 == 0 && frame_octets.size() + 4 > frame_max) begin
+        rule_seen[RULE_CUT] = 1;
+        close_frame(S_OVS, 0);
+        assembly = ASSEMBLY_DISCARDING;
+        role = ROLE_DISCARD;
       end
     end
   endfunction
 
-  function automatic void model_end(input step_t s);
-    if (s.cls == CLASS_START || s.cls == CLASS_CONT) begin
-      if (m_track) begin
-        if (m_state == ST_OPEN) begin
-          if (s.err || s.verdict == VERDICT_BAD) begin
-            bit [7:0] status;
-            m_rows[ROW_OPEN_BAD] = 1;
-            status = 0;
-            status[ST_FCS_ERR] = (s.verdict == VERDICT_BAD);
-            status[ST_PHY_ERR] = s.err;
-            model_close(status, CAUSE_ERR);
-          end else if (s.verdict == VERDICT_FINAL) begin
-            m_rows[ROW_OPEN_FINAL] = 1;
-            if (s.cls == CLASS_START && !m_pkt_data) begin
-              m_rows[ROW_ZERO_START] = 1;
-              model_close(8'h01 << ST_RUNT, CAUSE_RELEASE);
-            end else if ((m_bytes.size() % 4) != 0 && m_bytes.size() + 4 > m_max) begin
-              m_rows[ROW_CUT] = 1;
-              model_close(8'h01 << ST_OVERSIZE, CAUSE_ERR);
-            end else begin
-              m_state = ST_PENDING;
-            end
+  // Verdict of an SMD-S or SMD-C; a dropped SMD-C has role none and no effect
+  function automatic void fragment_end(input step_t s);
+    bit [7:0] status;
+    bit       broken;
+    broken = s.err || (s.verdict == VERDICT_BAD);
+    case (role)
+      ROLE_APPEND: begin
+        if (broken) begin
+          rule_seen[RULE_OPEN_BROKEN] = 1;
+          status = 0;
+          status[ST_FCS_ERR] = (s.verdict == VERDICT_BAD);
+          status[ST_PHY_ERR] = s.err;
+          close_frame(status, 0);
+        end else if (s.verdict == VERDICT_FINAL) begin
+          rule_seen[RULE_OPEN_FINAL] = 1;
+          if (role_start && !role_data) begin
+            rule_seen[RULE_EMPTY_START] = 1;
+            release_frame();
           end else begin
-            m_rows[ROW_OPEN_NONFINAL] = 1;
+            assembly = ASSEMBLY_PENDING;
           end
-        end else if (m_state == ST_DISCARD) begin
-          if (s.err || s.verdict != VERDICT_NONFINAL) m_state = ST_IDLE;
+        end else begin
+          rule_seen[RULE_OPEN_NONFINAL] = 1;
         end
       end
-      m_track = 0;
-    end else begin
-      case (m_state)
-        ST_OPEN: m_rows[ROW_OPEN_OTHER] = 1;
-        ST_PENDING: begin
-          if (s.cls == CLASS_REJECT) begin
-            m_rows[ROW_PEND_C_REJ] = 1;
-            model_close(8'h01 << ST_ASM_ERR, CAUSE_ASM);
-          end else begin
-            m_rows[ROW_PEND_OTHER] = 1;
-          end
+      ROLE_DISCARD: begin
+        if (broken || s.verdict == VERDICT_FINAL) begin
+          rule_seen[RULE_DISCARDING_END] = 1;
+          assembly = ASSEMBLY_IDLE;
         end
-        ST_DISCARD: m_rows[ROW_DISC_OTHER] = 1;
-        default: ;
-      endcase
-    end
+      end
+      default: ;
+    endcase
+    role = ROLE_NONE;
   endfunction
 
-  function automatic void model_timed();
-    if (!m_pre_en) begin
-      case (m_state)
-        ST_OPEN: begin
-          m_rows[ROW_PRE_EN_OPEN] = 1;
-          model_close(8'h01 << ST_ASM_ERR, CAUSE_ASM);
+  // Reject, express, verify or respond at its end, and a line error
+  function automatic void other_event(input bit reject, input bit line_error);
+    case (assembly)
+      ASSEMBLY_IDLE: rule_seen[RULE_IDLE_OTHER] = 1;
+      ASSEMBLY_OPEN: rule_seen[RULE_OPEN_OTHER] = 1;
+      ASSEMBLY_PENDING: begin
+        if (line_error) begin
+          rule_seen[RULE_PENDING_LINE_ERR] = 1;
+          close_frame(S_ASM, 0);
+        end else if (reject) begin
+          rule_seen[RULE_PENDING_REJECT] = 1;
+          close_frame(S_ASM, 0);
+        end else begin
+          rule_seen[RULE_PENDING_PASS] = 1;
         end
-        ST_PENDING: begin
-          m_rows[ROW_PRE_EN_PEND] = 1;
-          model_unconfirmed();
+      end
+      default: rule_seen[RULE_DISCARDING_OTHER] = 1;
+    endcase
+  endfunction
+
+  // Preemptable enable and wait expiries, while no mPacket holds them
+  function automatic void timed_effects();
+    if (!pre_en_live) begin
+      case (assembly)
+        ASSEMBLY_OPEN: begin
+          rule_seen[RULE_PRE_EN_OPEN] = 1;
+          close_frame(S_ASM, 0);
         end
-        ST_DISCARD: begin
-          m_rows[ROW_PRE_EN_DISC] = 1;
-          m_state = ST_IDLE;
+        ASSEMBLY_PENDING: begin
+          rule_seen[RULE_PRE_EN_PENDING] = 1;
+          unconfirm_frame();
+        end
+        ASSEMBLY_DISCARDING: begin
+          rule_seen[RULE_PRE_EN_DISCARDING] = 1;
+          assembly = ASSEMBLY_IDLE;
         end
         default: ;
       endcase
-    end else if (m_state == ST_OPEN && m_count >= m_rt) begin
-      m_rows[ROW_OPEN_TIMEOUT] = 1;
-      model_close(8'h01 << ST_ASM_ERR, CAUSE_TIMEOUT);
-    end else if (m_state == ST_PENDING && m_cw < m_rt && m_count >= m_cw) begin
-      m_rows[ROW_PEND_CONFIRM] = 1;
-      model_unconfirmed();
-    end else if (m_state == ST_PENDING && m_cw >= m_rt && m_count >= m_rt) begin
-      m_rows[ROW_PEND_RESUME] = 1;
-      model_release();
-    end else if (m_state == ST_DISCARD && m_count >= m_rt) begin
-      m_rows[ROW_DISC_TIMEOUT] = 1;
-      m_state = ST_IDLE;
+      return;
     end
+
+    if (due_value() >= 0 && wait_count >= due_value()) begin
+      expired_value = due_value();
+      expired_from  = assembly;
+    end
+    case (assembly)
+      ASSEMBLY_OPEN:
+      if (wait_count >= resume_latched) begin
+        rule_seen[RULE_RESUME_OPEN] = 1;
+        close_frame(S_ASM, 1);
+      end
+      ASSEMBLY_PENDING:
+      if (confirm_latched < resume_latched) begin
+        if (wait_count >= confirm_latched) begin
+          rule_seen[RULE_CONFIRM_PENDING] = 1;
+          unconfirm_frame();
+        end
+      end else if (wait_count >= resume_latched) begin
+        rule_seen[RULE_RESUME_PENDING] = 1;
+        release_frame();
+      end
+      ASSEMBLY_DISCARDING:
+      if (wait_count >= resume_latched) begin
+        rule_seen[RULE_RESUME_DISCARDING] = 1;
+        assembly = ASSEMBLY_IDLE;
+      end
+      default: ;
+    endcase
   endfunction
 
-  function automatic void model_step(input step_t s);
+  function automatic void predict_step(input step_t s);
     bit fragment;
-    bit start;
-    bit event_now;
-    bit was_busy;
+
+    // W0 in s3. The unit took it from s2 a step earlier, under the registers
+    // of that step, so we latch before this step's write.
+    if (s.sof) begin
+      start_in_margin = expiry_race(0);
+      receiving = 1;
+      header_known = 0;
+      header_express = 0;
+      confirm_latched = confirm_live;
+      resume_latched = resume_live;
+      max_latched = max_live;
+    end
+
     if (s.set_regs) begin
-      m_pre_en   = s.pre_en;
-      m_max_live = s.max_len;
-      m_cw_live  = s.confirm_wait;
-      m_rt_live  = s.resume_timeout;
+      if (pre_en_live && !s.pre_en && expiry_race(0))
+        fail("stimulus clears PRE_EN inside an expiry margin");
+      pre_en_live = s.pre_en;
+      max_live = int'(s.max_len);
+      confirm_live = int'(s.confirm_wait);
+      resume_live = int'(s.resume_timeout);
     end
+
+    // Wait counter
+    if (!wait_frozen && wait_count < WAIT_MAX) wait_count++;
     if (s.hdr) begin
-      m_max_hdr = m_max_live;
-      m_cw = m_cw_live;
-      m_rt = m_rt_live;
-    end
-    fragment = (s.cls == CLASS_START || s.cls == CLASS_CONT);
-    start = fragment && ((s.word && s.first) || (s.end_event && !s.word));
-    if (start) begin
-      m_pkt_data = s.word;
-      model_start(s);
-    end
-    if (s.word && fragment && m_track) model_append(s);
-    if (s.end_event) model_end(s);
-    if (s.line_err) begin
-      if (m_state == ST_PENDING) begin
-        m_rows[ROW_PEND_LINE] = 1;
-        model_close(8'h01 << ST_ASM_ERR, CAUSE_ASM);
-      end else begin
-        m_rows[ROW_LINE_OTHER] = 1;
+      header_known   = 1;
+      header_express = (s.hdr_class == CLASS_EXPRESS);
+      if (!header_express) begin
+        wait_frozen = 1;
+        if (start_in_margin)
+          fail($sformatf(
+               "stimulus starts an mPacket inside an expiry margin (wait %0d, state %s, due %0d)",
+               wait_count,
+               assembly.name(),
+               due_value()
+               ));
       end
     end
-    event_now = s.line_err || start || (s.end_event && s.cls != CLASS_EXPRESS) ||
-        (s.hdr && s.hdr_class != CLASS_EXPRESS);
-    was_busy = m_busy;
-    if (s.end_event && s.cls != CLASS_EXPRESS) begin
-      m_count = 0;
-      m_busy  = 0;
-    end else begin
-      if (!was_busy && m_count < WAIT_MAX) m_count++;
-      if (s.hdr && s.hdr_class != CLASS_EXPRESS) m_busy = 1;
+
+    // Fragment, then its words, then its end
+    fragment = (s.cls == CLASS_START || s.cls == CLASS_CONT);
+    if (fragment && ((s.word && s.first) || (s.end_event && !s.word))) fragment_start(s);
+    if (fragment && s.word) fragment_word(s);
+    if (s.end_event) begin
+      if (fragment) fragment_end(s);
+      else other_event(s.cls == CLASS_REJECT, 0);
+      if (s.cls != CLASS_EXPRESS) begin
+        wait_count = 0;
+        wait_frozen = 0;
+        expired_value = -1;
+      end
+      receiving = 0;
     end
-    if (!m_busy && !event_now) model_timed();
+
+    if (s.line_err) begin
+      if (expiry_race(1)) fail("stimulus puts a line error inside an expiry margin");
+      other_event(0, 1);
+    end
+
+    if (!receiving || (header_known && header_express)) timed_effects();
   endfunction
 
   // ------------------------------------------------------------------
@@ -508,7 +668,7 @@ module tb_mms_asm;
 
   function automatic void push(input step_t s);
     steps.push_back(s);
-    model_step(s);
+    predict_step(s);
   endfunction
 
   function automatic void gen_idle(input int count);
@@ -517,6 +677,7 @@ module tb_mms_asm;
 
   function automatic void gen_regs(input bit pre_en, input int max_len, input int cw, input int rt);
     step_t s;
+    if (g_pre_en && !pre_en) clear_waits();
     g_pre_en = pre_en;
     g_max = max_len;
     g_cw = cw;
@@ -530,20 +691,12 @@ module tb_mms_asm;
     push(s);
   endfunction
 
-  // Keep every non-express mPacket clear of the window in which a wait may
-  // still be expiring, because the DUT can act up to 16 words late
-  function automatic bit near(input int wait_value);
-    return (m_count + 3 >= wait_value) && (m_count <= wait_value + 18);
-  endfunction
-
+  // Keep every non-express mPacket, line error and enable clear of the
+  // words in which a wait may still be expiring
   function automatic void clear_waits();
     int guard;
     guard = 0;
-    while (!m_busy && (near(
-        m_cw
-    ) || near(
-        m_rt
-    )) && guard < 100) begin
+    while (wait_in_margin() && guard < 100) begin
       push(idle_step());
       guard++;
     end
@@ -652,6 +805,7 @@ module tb_mms_asm;
   localparam int OP_REGS = 6;
   localparam int OP_CLEAR_AT = 7;
   localparam int OP_LINE_ERR = 8;
+  localparam int OP_SHORT_FRAGMENT = 9;
 
   typedef struct {
     int kind;
@@ -699,6 +853,12 @@ module tb_mms_asm;
 
   function automatic void send_reject(input int short_at);
     add_op(OP_REJECT, 0, 0, short_at, 0, 0);
+  endfunction
+
+  // Ends in W1 under an SMD-S or SMD-C header, so the reject at the end
+  // arrives with the header
+  function automatic void send_short_fragment(input bit cont);
+    add_op(OP_SHORT_FRAGMENT, 0, 0, 1, 0, int'(cont));
   endfunction
 
   function automatic void push_idle(input int count);
@@ -755,10 +915,14 @@ module tb_mms_asm;
         OP_CLEAR_AT: g_clear_at_word = op.length;
         OP_LINE_ERR: begin
           step_t line;
+          clear_waits();
           line = idle_step();
           line.line_err = 1;
           for (int k = 0; k < op.length; k++) push(line);
         end
+        OP_SHORT_FRAGMENT:
+        push_mpacket(op.err != 0 ? CLASS_CONT : CLASS_START, CLASS_REJECT, 0, 0, 20, VERDICT_BAD, 0,
+                     op.length);
         default: begin
           case (op.kind)
             OP_START: cls = g_pre_en ? CLASS_START : CLASS_REJECT;
@@ -949,28 +1113,31 @@ module tb_mms_asm;
 
   function automatic void check_hand();
     if (hand_closes_set) begin
-      if (hand_closes.size() != m_close_log.size())
+      if (hand_closes.size() != closes.size())
         fail($sformatf(
-             "model closed %0d frames, case expects %0d", m_close_log.size(), hand_closes.size()));
+             "model closed %0d frames, case expects %0d", closes.size(), hand_closes.size()));
       else
         foreach (hand_closes[i])
-        if (hand_closes[i] != m_close_log[i])
-          fail($sformatf(
-               "close %0d has status %h, case expects %h", i, m_close_log[i], hand_closes[i]));
+        if (hand_closes[i] != closes[i])
+          fail($sformatf("close %0d has status %h, case expects %h", i, closes[i], hand_closes[i]));
     end
     for (int i = 0; i + 1 < hand_counts.size(); i += 2)
-    if (m_cnt[hand_counts[i]] != hand_counts[i+1])
+    if (expected_counts[hand_counts[i]] != hand_counts[i+1])
       fail($sformatf(
-           "model counter %0d is %0d, case expects %0d",
-           hand_counts[i],
-           m_cnt[hand_counts[i]],
+           "model counter %s is %0d, case expects %0d",
+           counter_name(
+               hand_counts[i]
+           ),
+           expected_counts[hand_counts[i]],
            hand_counts[i+1]
            ));
   endfunction
 
   function automatic void name_test(input string name, input int period = 1);
     test_name = name;
-    g_period  = period;
+    failed_at_start = failed;
+    frames_at_start = frames_checked;
+    g_period = period;
     ops.delete();
     hand_closes.delete();
     hand_closes_set = 0;
@@ -980,7 +1147,7 @@ module tb_mms_asm;
 
   task automatic begin_test();
     steps.delete();
-    model_reset();
+    predict_reset();
     gen_defaults();
     foreach (dut_cnt[i]) dut_cnt[i] = 0;
     got_open = 0;
@@ -999,34 +1166,29 @@ module tb_mms_asm;
 
   // Close whatever is left with the enable, then compare the totals
   task automatic end_test();
-    int failed_before;
     gen_regs(0, g_max, g_cw, g_rt);
     gen_idle(8);
     gen_regs(1, g_max, g_cw, g_rt);
     gen_idle(8);
-    failed_before = failed;
     play();
     repeat (40) @(negedge clk);
     if (got_open) fail("a frame was left open at the output");
     if (expected.size() != 0) fail($sformatf("%0d expected frames never arrived", expected.size()));
-    foreach (m_cnt[i])
-      if (m_cnt[i] != dut_cnt[i])
-        fail($sformatf("counter %0d is %0d, expected %0d", i, dut_cnt[i], m_cnt[i]));
-    if (failed == failed_before) passed++;
-    $display("asm: test %s done, %0d frames compared", test_name, frames_checked);
+    foreach (expected_counts[i])
+      if (expected_counts[i] != dut_cnt[i])
+        fail($sformatf(
+             "counter %s is %0d, expected %0d", counter_name(i), dut_cnt[i], expected_counts[i]));
+    if (failed == failed_at_start) passed++;
+    $display(
+        "asm: test %s: %0d frames and %0d counters compared, %0d closes predicted, %0d failures",
+        test_name, frames_checked - frames_at_start, C_NUM, closes.size(),
+        failed - failed_at_start);
   endtask
+
 
   // ------------------------------------------------------------------
   // Directed cases
   // ------------------------------------------------------------------
-
-  localparam bit [7:0] S_GOOD = 8'h01 << ST_GOOD;
-  localparam bit [7:0] S_FCS = 8'h01 << ST_FCS_ERR;
-  localparam bit [7:0] S_RUNT = 8'h01 << ST_RUNT;
-  localparam bit [7:0] S_OVS = 8'h01 << ST_OVERSIZE;
-  localparam bit [7:0] S_PHY = 8'h01 << ST_PHY_ERR;
-  localparam bit [7:0] S_ASM = 8'h01 << ST_ASM_ERR;
-  localparam bit [7:0] S_UNC = 8'h01 << ST_UNCONFIRMED;
 
   function automatic void test_first_continuation();
     name_test("first_continuation");
@@ -1338,7 +1500,7 @@ module tb_mms_asm;
     push_idle(20);
     send_cont(0, 0, 80, VERDICT_FINAL);
     // Burst on the final FCS, the frame stays open until the next SMD-S
-    set_regs(1, g_max, CONFIRM_WAIT_RESET, RESUME_TIMEOUT_RESET);
+    set_regs(1, g_max, int'(CONFIRM_WAIT_RESET), int'(RESUME_TIMEOUT_RESET));
     push_idle(4);
     send_start(1, 100, VERDICT_NONFINAL);
     send_start(2, 80, VERDICT_FINAL);
@@ -1377,6 +1539,98 @@ module tb_mms_asm;
       end
     end
     for (int i = 0; i < 100; i++) send_start(2'(i), 60, VERDICT_FINAL);
+  endfunction
+
+  // Length check on a partial last beat at early closes, and a cut inside an
+  // SMD-S that ends bad
+  function automatic void test_length_closes();
+    name_test("length_closes");
+    set_regs(1, 128, g_cw, g_rt);
+    push_idle(4);
+    send_start(1, 125, VERDICT_NONFINAL);
+    send_start(2, 70, VERDICT_FINAL);
+    send_start(3, 200, VERDICT_BAD);
+    send_cont(3, 0, 10, VERDICT_FINAL);
+    set_regs(1, 128, 100, 300);
+    push_idle(4);
+    send_start(0, 125, VERDICT_NONFINAL);
+    push_idle(350);
+    set_regs(1, int'(MAX_LEN_RESET), int'(CONFIRM_WAIT_RESET), int'(RESUME_TIMEOUT_RESET));
+    push_idle(4);
+    expect_closes('{S_OVS, S_GOOD, S_OVS, S_OVS});
+    expect_count(C_FRAG_RX, 1);
+    expect_count(C_SMD_ERR, 1);
+    expect_count(C_TIMEOUT, 1);
+    expect_count(C_ASM_ERR, 0);
+    expect_count(C_OVERSIZE, 3);
+  endfunction
+
+  // A final verdict leaves the frame pending even when its partial last beat
+  // is past the maximum. The continuation that follows then closes it, so it
+  // does not count as an SMD-C in idle.
+  function automatic void test_final_past_max();
+    name_test("final_past_max");
+    set_regs(1, 128, g_cw, g_rt);
+    push_idle(4);
+    send_start(0, 125, VERDICT_FINAL);
+    send_cont(0, 0, 20, VERDICT_FINAL);
+    send_cont(0, 1, 20, VERDICT_FINAL);
+    set_regs(1, int'(MAX_LEN_RESET), g_cw, g_rt);
+    push_idle(4);
+    expect_closes('{S_OVS});
+    expect_count(C_FRAG_RX, 2);
+    expect_count(C_SMD_ERR, 1);
+    expect_count(C_OVERSIZE, 1);
+  endfunction
+
+  function automatic void test_wait_rules();
+    name_test("wait_rules");
+    set_regs(1, g_max, 100, 400);
+    push_idle(4);
+    // A verify restarts the wait of a pending frame
+    send_start(0, 80, VERDICT_FINAL);
+    push_idle(60);
+    send_verify(0);
+    push_idle(60);
+    send_start(1, 80, VERDICT_FINAL);
+    // Unconfirmed, with runt when short
+    push_idle(150);
+    send_start(2, 30, VERDICT_FINAL);
+    push_idle(150);
+    // A dropped SMD-C keeps its error tag and verdict to itself
+    send_start(3, 80, VERDICT_FINAL);
+    send_cont(3, 0, 50, VERDICT_FINAL, 1);
+    send_start(0, 80, VERDICT_NONFINAL);
+    send_cont(0, 1, 50, VERDICT_BAD, 1);
+    // Short mPackets under fragment headers are rejects
+    send_start(1, 80, VERDICT_FINAL);
+    send_short_fragment(0);
+    send_start(2, 80, VERDICT_NONFINAL);
+    send_short_fragment(1);
+    send_cont(2, 0, 40, VERDICT_FINAL);
+    send_start(3, 70, VERDICT_FINAL);
+    // Confirm wait above the resume timeout
+    set_regs(1, g_max, 500, 300);
+    push_idle(4);
+    send_start(0, 80, VERDICT_FINAL);
+    push_idle(600);
+    // An express mPacket latches the waits too
+    set_regs(1, g_max, int'(CONFIRM_WAIT_RESET), int'(RESUME_TIMEOUT_RESET));
+    push_idle(4);
+    send_start(1, 80, VERDICT_FINAL);
+    set_regs(1, g_max, 100, 300);
+    push_idle(4);
+    send_express(100);
+    push_idle(150);
+    send_start(2, 80, VERDICT_FINAL);
+    expect_closes('{S_GOOD, S_UNC, S_UNC | S_RUNT, S_ASM, S_ASM, S_ASM, S_GOOD, S_GOOD, S_GOOD,
+                  S_UNC});
+    expect_count(C_FRAG_RX, 3);
+    expect_count(C_ASM_OK, 1);
+    expect_count(C_PHY, 0);
+    expect_count(C_FCS, 0);
+    expect_count(C_UNCONF, 3);
+    expect_count(C_SMD_ERR, 0);
   endfunction
 
   // ------------------------------------------------------------------
@@ -1467,7 +1721,9 @@ module tb_mms_asm;
     end
   endfunction
 
-  localparam int TEST_NUM = 20;
+  // Cases that fail on the current RTL run apart, with +known
+  localparam int TEST_NUM = 22;
+  localparam int KNOWN_NUM = 1;
 
   function automatic void build_test(input int index);
     case (index)
@@ -1490,7 +1746,10 @@ module tb_mms_asm;
       16: test_random(2000, 1, 0);
       17: test_random(1000, 1, 1);
       18: test_random(500, 2, 1);
-      default: test_random(200, 10, 0);
+      19: test_random(200, 10, 0);
+      20: test_length_closes();
+      21: test_wait_rules();
+      default: test_final_past_max();
     endcase
   endfunction
 
@@ -1505,16 +1764,22 @@ module tb_mms_asm;
   initial begin
     int seed;
     int missing;
+    int first;
+    int last;
+    bit known;
     passed = 0;
     failed = 0;
     frames_checked = 0;
-    foreach (m_rows[i]) m_rows[i] = 0;
+    foreach (rule_seen[i]) rule_seen[i] = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     rxin_step = 1'b0;
     drive_garbage();
 
-    for (int index = 0; index < TEST_NUM; index++) begin
+    known = $test$plusargs("known");
+    first = known ? TEST_NUM : 0;
+    last  = known ? TEST_NUM + KNOWN_NUM : TEST_NUM;
+    for (int index = first; index < last; index++) begin
       build_test(index);
       begin_test();
       run_ops();
@@ -1523,10 +1788,13 @@ module tb_mms_asm;
     end
 
     missing = 0;
-    foreach (m_rows[i])
-    if (!m_rows[i]) begin
-      missing++;
-      $error("asm: rule %0d was never exercised", i);
+    for (int i = 0; i < RULE_NUM && !known; i++) begin
+      rule_e rule;
+      rule = rule_e'(i);
+      if (!rule_seen[i]) begin
+        missing++;
+        $error("asm: rule %s was never exercised", rule.name());
+      end
     end
     if (missing != 0) failed++;
     $display("asm: %0d passed, %0d failed", passed, failed);
