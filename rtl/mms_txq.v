@@ -102,7 +102,7 @@ module mms_txq (
   assign wr_entry[ENTRY_DATA_LSB+:TX_DATA_W] = s_tdata;
   assign wr_entry[ENTRY_BYTES_LSB+:TX_BYTES_W] = wr_bytes;
   assign wr_entry[ENTRY_LEN_ERR] = wr_err;
-  assign wr_entry[ENTRY_ABORT] = s_tlast && s_tuser[TX_TUSER_ABORT];
+  assign wr_entry[ENTRY_ABORT] = s_tlast && s_tuser[TX_TUSER_ABORT] && !wr_err;
   assign wr_entry[ENTRY_LAST] = s_tlast || wr_err;
   assign wr_entry[ENTRY_FIRST] = wr_first;
   assign wr_entry[ENTRY_LEN_LSB+:TX_LEN_W] = wr_len;

@@ -137,7 +137,7 @@ module mms_txq_checker (
           entry.len = TX_LEN_W'(len);
           entry.first = first;
           entry.last = s_tlast || err;
-          entry.aborted = s_tlast && s_tuser[TX_TUSER_ABORT];
+          entry.aborted = s_tlast && s_tuser[TX_TUSER_ABORT] && !err;
           entry.len_err = err;
           entry.bytes = TX_BYTES_W'(bytes);
           entry.data = s_tdata;
@@ -232,6 +232,10 @@ module mms_txq_checker (
   a_bytes_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       txq_valid && !txq_len_err |-> txq_bytes inside {[3'd1 : 3'd4]});
+
+  a_abort_on_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txq_valid && txq_abort |-> txq_last && !txq_len_err);
 
   a_len_err_last :
   assert property (@(posedge clk) disable iff (!rst_n) txq_valid && txq_len_err |-> txq_last);
