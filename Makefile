@@ -28,7 +28,7 @@ RESULTS := build/results
 TEST_TIMEOUT ?= 1500
 
 TESTS :=
-KNOWN_FAIL := test-asm-known
+KNOWN_FAIL :=
 TEST_PREREQS :=
 CLEAN_DIRS := $(RESULTS) build/elab
 

@@ -406,7 +406,10 @@ The frame length is the sum of its accepted fragments' data octets, + 4. The
 frame is cut at the first output beat after which (octets delivered so far) + 4
 exceeds the ``MAX_LEN`` latched at SMD-S. That beat leaves as the last beat with
 oversize status, and the assembly state goes to discarding for the rest of the
-frame. Runt is checked only when a frame is released or closes unconfirmed.
+frame. The partial last beat of a fragment counts at the fragment's end. When
+it passes the maximum at a final verdict, the frame is cut there with oversize
+status and, following the discarding rows, goes to idle instead of pending.
+Runt is checked only when a frame is released or closes unconfirmed.
 
 Frames with no data
 -------------------

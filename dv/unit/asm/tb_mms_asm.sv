@@ -493,7 +493,11 @@ module tb_mms_asm;
           close_frame(status, 0);
         end else if (s.verdict == VERDICT_FINAL) begin
           rule_seen[RULE_OPEN_FINAL] = 1;
-          if (role_start && !role_data) begin
+          if (frame_octets.size() % 4 != 0 && frame_octets.size() + 4 > frame_max) begin
+            // The partial last beat counts at the fragment's end, so the cut
+            // comes before pending and the final verdict then ends discarding
+            close_frame(S_OVS, 0);
+          end else if (role_start && !role_data) begin
             rule_seen[RULE_EMPTY_START] = 1;
             release_frame();
           end else begin
@@ -1579,7 +1583,7 @@ module tb_mms_asm;
     push_idle(4);
     expect_closes('{S_OVS});
     expect_count(C_FRAG_RX, 2);
-    expect_count(C_SMD_ERR, 1);
+    expect_count(C_SMD_ERR, 2);
     expect_count(C_OVERSIZE, 1);
   endfunction
 
@@ -1721,9 +1725,7 @@ module tb_mms_asm;
     end
   endfunction
 
-  // Cases that fail on the current RTL run apart, with +known
-  localparam int TEST_NUM = 22;
-  localparam int KNOWN_NUM = 1;
+  localparam int TEST_NUM = 23;
 
   function automatic void build_test(input int index);
     case (index)
@@ -1764,9 +1766,6 @@ module tb_mms_asm;
   initial begin
     int seed;
     int missing;
-    int first;
-    int last;
-    bit known;
     passed = 0;
     failed = 0;
     frames_checked = 0;
@@ -1776,10 +1775,7 @@ module tb_mms_asm;
     rxin_step = 1'b0;
     drive_garbage();
 
-    known = $test$plusargs("known");
-    first = known ? TEST_NUM : 0;
-    last  = known ? TEST_NUM + KNOWN_NUM : TEST_NUM;
-    for (int index = first; index < last; index++) begin
+    for (int index = 0; index < TEST_NUM; index++) begin
       build_test(index);
       begin_test();
       run_ops();
@@ -1788,7 +1784,7 @@ module tb_mms_asm;
     end
 
     missing = 0;
-    for (int i = 0; i < RULE_NUM && !known; i++) begin
+    for (int i = 0; i < RULE_NUM; i++) begin
       rule_e rule;
       rule = rule_e'(i);
       if (!rule_seen[i]) begin
