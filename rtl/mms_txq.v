@@ -74,14 +74,29 @@ module mms_txq (
   wire [TXQ_ENTRY_W-1:0] ram_rd_data;
   wire [TXQ_LEVEL_W-1:0] ends_rd_data;
 
-  // Write side checks. The octets still due before this beat are kept in a
-  // register, so the beat is only compared with them and no adder sits
+  // Write side checks. The octets still due before a beat come from tuser
+  // on a first beat and from a register after it. A last beat must carry
+  // exactly that many, and any other beat must be full with more than four
+  // due, so the keep is only compared with a pattern and no adder sits
   // between the client pins and the error flag.
   wire wr_accept = s_tvalid && txq_tready_q;
   wire wr_first = !txq_mid_q;
   wire [TX_LEN_W-1:0] wr_len = wr_first ? s_tuser[TX_TUSER_LEN_LSB+:TX_LEN_W] : txq_frame_len_q;
   wire [TX_LEN_W-1:0] wr_remain = wr_first ? s_tuser[TX_TUSER_LEN_LSB+:TX_LEN_W] : txq_remain_q;
   wire wr_remain_small = wr_remain[TX_LEN_W-1:TX_BYTES_W] == {(TX_LEN_W - TX_BYTES_W) {1'b0}};
+  reg [TX_KEEP_W-1:0] wr_last_keep;
+
+  // Keep that a last beat must carry, none when more than four are due
+  always @(*) begin
+    case (wr_remain[TX_BYTES_W-1:0])
+      3'd1: wr_last_keep = 4'b0001;
+      3'd2: wr_last_keep = 4'b0011;
+      3'd3: wr_last_keep = 4'b0111;
+      3'd4: wr_last_keep = 4'b1111;
+      default: wr_last_keep = 4'b0000;
+    endcase
+    if (!wr_remain_small) wr_last_keep = 4'b0000;
+  end
 
   always @(*) begin
     case (s_tkeep)
@@ -93,11 +108,11 @@ module mms_txq (
     endcase
   end
 
-  // A zero length fails one of the two length compares whatever the keep
-  wire wr_keep_err = s_tlast ? (wr_bytes == 3'd0) : (s_tkeep != KEEP_ALL);
-  wire wr_len_err = s_tlast ? !(wr_remain_small && (wr_remain[TX_BYTES_W-1:0] == wr_bytes)) :
+  // A zero length fails in both cases whatever the keep
+  wire wr_last_err = (wr_last_keep == 4'b0000) || (s_tkeep != wr_last_keep);
+  wire wr_mid_err = (s_tkeep != KEEP_ALL) ||
       (wr_remain_small && (wr_remain[TX_BYTES_W-1:0] <= BEAT_BYTES));
-  wire wr_err = wr_keep_err || wr_len_err;
+  wire wr_err = s_tlast ? wr_last_err : wr_mid_err;
 
   assign wr_entry[ENTRY_DATA_LSB+:TX_DATA_W] = s_tdata;
   assign wr_entry[ENTRY_BYTES_LSB+:TX_BYTES_W] = wr_bytes;
@@ -120,10 +135,13 @@ module mms_txq (
   // left to discard, so it must not reach into the next frame.
   wire flush = merge_flush && !pop_last;
 
-  // Without a stored last entry the flushed frame is the one the client is
-  // still writing, and its beats are dropped from this edge on.
-  wire flush_client = flush && !ends_stored && txq_mid_q;
-  wire wr_store = wr_accept && !txq_drop_q && !flush_client;
+  // Without a stored last entry everything stored goes, and the flushed frame
+  // is the one the client is still writing, whose beats are dropped from this
+  // edge on. The beat of the flush edge is still written and the pointers
+  // step over it, which keeps merge's late flush off the RAM write enables.
+  wire flush_all = flush && !ends_stored;
+  wire flush_client = flush_all && txq_mid_q;
+  wire wr_store = wr_accept && !txq_drop_q;
   wire wr_store_last = wr_store && wr_entry[ENTRY_LAST];
 
   // A held head prefetches its successor, so a pop never steers the read
@@ -147,14 +165,18 @@ module mms_txq (
       .rd_data(ram_rd_data)
   );
 
-  // Positions of stored last entries, oldest first
+  // Positions of stored last entries, oldest first. Every stored beat writes
+  // its position into the free slot after the newest end and only a last
+  // entry advances past it, which keeps the length checks off the write
+  // enables. The slot is never in use when a beat is stored, because 32
+  // stored ends mean a full buffer.
   mms_ram_1r1w #(
       .WIDTH (TXQ_LEVEL_W),
       .DEPTH (TXQ_DEPTH),
       .ADDR_W(TXQ_ADDR_W)
   ) u_ends_ram (
       .clk    (clk),
-      .wr_en  (wr_store_last),
+      .wr_en  (wr_store),
       .wr_addr(txq_ends_wr_q[TXQ_ADDR_W-1:0]),
       .wr_data(txq_wr_ptr_q),
       .rd_addr(txq_ends_rd_q[TXQ_ADDR_W-1:0]),
@@ -162,20 +184,28 @@ module mms_txq (
   );
 
   // Next pointers
-  wire                   ends_advance = pop_last || (flush && ends_stored);
+  wire ends_advance = pop_last || (flush && ends_stored);
   wire [TXQ_LEVEL_W-1:0] wr_ptr_next = txq_wr_ptr_q + {{(TXQ_LEVEL_W - 1) {1'b0}}, wr_store};
-  reg  [TXQ_LEVEL_W-1:0] rd_ptr_next;
+  wire [TXQ_LEVEL_W-1:0] ends_wr_next = txq_ends_wr_q + {{(TXQ_LEVEL_W - 1) {1'b0}}, wr_store_last};
+  reg [TXQ_LEVEL_W-1:0] head_ptr_next;
+  reg [TXQ_LEVEL_W-1:0] ends_rd_next;
 
+  // Oldest entry left after this edge's pop or flush, not counting its write
   always @(*) begin
-    if (flush && ends_stored) begin
-      rd_ptr_next = ends_rd_data + LEVEL_ONE;
+    if (flush_all) begin
+      head_ptr_next = txq_wr_ptr_q;
+      ends_rd_next  = txq_ends_rd_q;
     end else if (flush) begin
-      rd_ptr_next = txq_wr_ptr_q;
+      head_ptr_next = ends_rd_data + LEVEL_ONE;
+      ends_rd_next  = txq_ends_rd_q + LEVEL_ONE;
     end else begin
-      rd_ptr_next = txq_rd_ptr_q + {{(TXQ_LEVEL_W - 1) {1'b0}}, pop};
+      head_ptr_next = txq_rd_ptr_q + {{(TXQ_LEVEL_W - 1) {1'b0}}, pop};
+      ends_rd_next  = txq_ends_rd_q + {{(TXQ_LEVEL_W - 1) {1'b0}}, pop_last};
     end
   end
 
+  wire [TXQ_LEVEL_W-1:0] rd_ptr_next = flush_client ? wr_ptr_next : head_ptr_next;
+  wire [TXQ_LEVEL_W-1:0] ends_rd_store = flush_client ? ends_wr_next : ends_rd_next;
   wire [TXQ_LEVEL_W-1:0] level_next = wr_ptr_next - rd_ptr_next;
   wire drop_next = (txq_drop_q || flush_client || (wr_store && wr_err)) && !(wr_accept && s_tlast);
 
@@ -189,8 +219,8 @@ module mms_txq (
     end else begin
       txq_wr_ptr_q  <= wr_ptr_next;
       txq_rd_ptr_q  <= rd_ptr_next;
-      txq_ends_wr_q <= txq_ends_wr_q + {{(TXQ_LEVEL_W - 1) {1'b0}}, wr_store_last};
-      txq_ends_rd_q <= txq_ends_rd_q + {{(TXQ_LEVEL_W - 1) {1'b0}}, ends_advance};
+      txq_ends_wr_q <= ends_wr_next;
+      txq_ends_rd_q <= ends_rd_store;
       txq_tready_q  <= level_next != LEVEL_FULL;
     end
   end
@@ -220,7 +250,7 @@ module mms_txq (
   // edge's pop or flush but before its write, so a beat written at edge e is
   // at the head and counted no earlier than the second edge after it.
   wire head_hold = txq_head_valid_q && !pop && !flush;
-  wire [TXQ_LEVEL_W-1:0] load_level = txq_wr_ptr_q - rd_ptr_next;
+  wire [TXQ_LEVEL_W-1:0] load_level = txq_wr_ptr_q - head_ptr_next;
   wire [TXQ_LEVEL_W-1:0] load_ends = ends_count - {{(TXQ_LEVEL_W - 1) {1'b0}}, ends_advance};
   wire [TXQ_LEVEL_W-1:0] start_level = {1'b0, cfg_start_words};
   wire load_valid = load_level != {TXQ_LEVEL_W{1'b0}};
