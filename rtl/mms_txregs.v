@@ -298,9 +298,9 @@ module mms_txregs (
   // Counter clear
   //
   // The clear is decoded from the pins in the setup phase and registered,
-  // because an access-phase pin in front of all 480 counter bits would not
-  // make the clock. Only the refusal of a commit in the same write is added
-  // in the access phase, from registers, so a refused write clears nothing.
+  // so no access-phase pin drives the select of all 480 counter bits late in
+  // the cycle. Only the refusal of a commit in the same write is added in the
+  // access phase, from registers, so a refused write clears nothing.
   reg cnt_clear_setup_q;
 
   always @(posedge clk or negedge rst_n) begin
