@@ -126,13 +126,14 @@ module mms_verify (
   end
 
   // Respond request, where a verify in the start cycle raises a new one.
-  // Preemption disabled or the link down drops it.
+  // Only a respond start clears it, so a request taken before the link fell
+  // or preemption was disabled is still answered.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vfy_respond_q <= 1'b0;
     end else begin
-      vfy_respond_q <= cfg_pre_en && link_up &&
-          ((vfy_respond_q && !merge_respond_start) || vr_verify_rcvd);
+      vfy_respond_q <= (vfy_respond_q && !merge_respond_start) ||
+          (vr_verify_rcvd && cfg_pre_en && link_up);
     end
   end
 

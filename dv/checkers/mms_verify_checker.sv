@@ -67,8 +67,8 @@ module mms_verify_checker (
         timer_cycles <= timer_cycles + 1;
       end
 
-      model_respond <= cfg_pre_en && link_up &&
-          ((model_respond && !merge_respond_start) || vr_verify_rcvd);
+      model_respond <= (model_respond && !merge_respond_start) ||
+          (vr_verify_rcvd && cfg_pre_en && link_up);
     end
   end
 
