@@ -3,6 +3,7 @@ module mms_merge_checker (
     input logic        clk,
     input logic        rst_n,
     input logic        step,
+    input logic        cfg_tx_en,
     input logic [ 1:0] cfg_add_frag,
     input logic        vfy_p_active,
     input logic        vfy_verify_req,
@@ -10,6 +11,8 @@ module mms_merge_checker (
     input logic        gcl_hold,
     input logic        exp_offer,
     input logic        exp_valid,
+    input logic        exp_first,
+    input logic        exp_len_err,
     input logic        pre_valid,
     input logic        pre_first,
     input logic        pre_len_err,
@@ -217,6 +220,62 @@ module mms_merge_checker (
     end
   end
 
+  // Gap after each terminate, with the deficit idle count kept here again
+  logic [1:0] last_lane;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_lane <= 2'd0;
+    else if (is_data && merge_last_t1) last_lane <= merge_bytes_t1[1:0];
+  end
+
+  logic [1:0] deficit;
+  logic [1:0] gap_need;
+  logic [1:0] idle_count;
+  logic [1:0] lane;
+  logic terminate;
+  logic gap_done;
+  logic express_due;
+
+  always_comb begin
+    terminate = 1'b0;
+    lane = 2'd0;
+    if (is_term) begin
+      terminate = 1'b1;
+    end else if (is_end && merge_end_t1 == END_ERROR) begin
+      terminate = 1'b1;
+      lane = 2'd1;
+    end else if (is_end && !last_full) begin
+      terminate = 1'b1;
+      lane = last_lane;
+    end
+  end
+
+
+  assign gap_done = is_idle && packet == P_OUT && idle_count + 2'd1 >= gap_need;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deficit     <= 2'd0;
+      gap_need    <= 2'd0;
+      idle_count  <= 2'd0;
+      express_due <= 1'b0;
+    end else if (step) begin
+      if (terminate) begin
+        gap_need   <= (3'(deficit) + 3'(lane) > 3'd3) ? 2'd3 : 2'd2;
+        deficit    <= deficit + lane;
+        idle_count <= 2'd0;
+      end else if (is_idle && idle_count != 2'd3) begin
+        idle_count <= idle_count + 2'd1;
+      end
+      express_due <= gap_done && cfg_tx_en && exp_offer && exp_valid && exp_first && !exp_len_err;
+    end
+  end
+
+  a_gap_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) is_hdr0 |-> idle_count >= gap_need);
+
+  a_express_starts :
+  assert property (@(posedge clk) disable iff (!rst_n) step && express_due |-> is_hdr0);
+
   // Commands only change on steps, and never carry unknowns
   a_command_on_step :
   assert property (@(posedge clk) disable iff (!rst_n) !step |=> $stable(
@@ -349,6 +408,7 @@ bind mms_merge mms_merge_checker u_merge_checker (
     .clk                (clk),
     .rst_n              (rst_n),
     .step               (step),
+    .cfg_tx_en          (cfg_tx_en),
     .cfg_add_frag       (cfg_add_frag),
     .vfy_p_active       (vfy_p_active),
     .vfy_verify_req     (vfy_verify_req),
@@ -356,6 +416,8 @@ bind mms_merge mms_merge_checker u_merge_checker (
     .gcl_hold           (gcl_hold),
     .exp_offer          (exp_offer),
     .exp_valid          (exp_valid),
+    .exp_first          (exp_first),
+    .exp_len_err        (exp_len_err),
     .pre_valid          (pre_valid),
     .pre_first          (pre_first),
     .pre_len_err        (pre_len_err),
