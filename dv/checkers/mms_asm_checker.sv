@@ -225,7 +225,7 @@ module mms_asm_frame_checker (
         line_err_s3 <= rxin_line_err_s2;
         if (smd_hdr_s3) max_len_l <= regs_max_len;
         if (rxin_first_s2) begin
-          confirm_wait_l <= regs_confirm_wait;
+          confirm_wait_l   <= regs_confirm_wait;
           resume_timeout_l <= regs_resume_timeout;
         end
         if (non_express_end) wait_count <= '0;
@@ -253,6 +253,7 @@ module mms_asm_frame_checker (
   logic [LEN_W-1:0] t_bytes;
   logic [7:0] t_data[FRAME_BYTES];
   logic [2:0] t_done_cycles;
+  logic [2:0] t_fragments;
   logic [MAX_LEN_W-1:0] t_max_len;
 
   // Write port side of the followed frame
@@ -344,6 +345,7 @@ module mms_asm_frame_checker (
       t_window <= 1'b0;
       t_bytes <= '0;
       t_done_cycles <= '0;
+      t_fragments <= '0;
       t_max_len <= '0;
       o_open <= 1'b0;
       o_closed <= 1'b0;
@@ -352,9 +354,9 @@ module mms_asm_frame_checker (
     end else begin
       if (asm_obuf_valid && !out_mine) o_other_open <= !asm_obuf_last;
       if (out_mine) begin
-        o_open <= !asm_obuf_last;
+        o_open   <= !asm_obuf_last;
         o_closed <= o_closed || asm_obuf_last;
-        o_bytes <= out_total;
+        o_bytes  <= out_total;
       end
       if ((t_state == T_DONE) && (t_done_cycles != '1)) t_done_cycles <= t_done_cycles + 1'b1;
       if ((t_state == T_PENDING) && release_window) t_window <= 1'b1;
@@ -363,8 +365,8 @@ module mms_asm_frame_checker (
       if (rxin_step) begin
         if ((s_state == T_OPEN) && (wait_count >= resume_timeout_l)) t_unsure <= 1'b1;
         if (t_busy || follow) begin
-          t_state <= s_state;
-          t_member <= s_member && !crc_end_s3;
+          t_state   <= s_state;
+          t_member  <= s_member && !crc_end_s3;
           t_no_good <= s_no_good;
         end
         if (follow) begin
@@ -376,12 +378,14 @@ module mms_asm_frame_checker (
           t_unsure <= 1'b0;
           t_window <= 1'b0;
           t_done_cycles <= '0;
+          t_fragments <= 3'd1;
           t_max_len <= max_len_l;
           o_open <= 1'b0;
           o_closed <= 1'b0;
           o_bytes <= '0;
         end else if (ev_start && s_member && t_busy) begin
           t_frag <= t_frag + 1'b1;
+          if (t_fragments != '1) t_fragments <= t_fragments + 1'b1;
         end
         if (append) begin
           for (int lane = 0; lane < 4; lane++) begin
@@ -439,6 +443,10 @@ module mms_asm_frame_checker (
       t_busy && (t_state == T_PENDING) && (t_bytes != '0) && !t_unsure && !busy &&
       ({1'b0, wait_count} >= {1'b0, wait_bound} + (WAIT_W + 1)'(EXPIRY_MARGIN)) |-> o_closed);
 
+  // A good frame of six fragments, so its frag count has wrapped past 3
+  c_frame_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) out_good_last && (t_fragments >= 3'd6));
+
 endmodule
 /* verilator lint_on DECLFILENAME */
 
@@ -470,4 +478,97 @@ bind mms_asm mms_asm_frame_checker u_asm_frame_checker (
     .asm_obuf_keep      (asm_obuf_keep),
     .asm_obuf_last      (asm_obuf_last),
     .asm_obuf_user      (asm_obuf_user)
+);
+
+// ----------------------------------------------------------------------------
+// Packer facts, the lemmas that the formal proofs rest on
+// ----------------------------------------------------------------------------
+
+/* verilator lint_off DECLFILENAME */
+module mms_asm_pack_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [110:0] hold0_s4,
+    input logic [110:0] hold1_s4,
+    input logic         pack_tail_s4,
+    input logic [  1:0] pack_residue_count_s4,
+    input logic [ 13:0] pack_open_room_s4,
+    input logic         pack_open_s4,
+    input logic         pack_close_s4,
+    input logic         pack_cut_s4,
+    input logic [ 11:0] pack_left_s4,
+    input logic [  1:0] pack_allow_s4,
+    input logic [ 15:0] pack_octets_s4
+);
+
+  // Beat item
+  localparam int ITEM_VALID = 0;
+  localparam int ITEM_HELD = 1;
+  localparam int ITEM_LAST = 2;
+  localparam int ITEM_KEEP = 3;
+  localparam int ITEM_STATUS = 7;
+
+  function automatic logic item_ok(input logic [110:0] item);
+    logic [3:0] keep;
+    keep = item[ITEM_KEEP+:4];
+    item_ok = !item[ITEM_VALID] ||
+        ((!item[ITEM_HELD] || !item[ITEM_LAST]) &&
+         (item[ITEM_LAST] || (item[ITEM_STATUS+:8] == 8'd0)) &&
+         (item[ITEM_LAST] || item[ITEM_HELD] || (keep == 4'hF)) &&
+         ((keep == 4'h1) || (keep == 4'h3) || (keep == 4'h7) || (keep == 4'hF)));
+  endfunction
+
+  wire newest_held = hold1_s4[ITEM_VALID] ? hold1_s4[ITEM_HELD] :
+      (hold0_s4[ITEM_VALID] && hold0_s4[ITEM_HELD]);
+
+  // Hold entries
+  a_items_formed :
+  assert property (@(posedge clk) disable iff (!rst_n) item_ok(hold0_s4) && item_ok(hold1_s4));
+
+  a_held_newest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold1_s4[ITEM_VALID] |-> !hold0_s4[ITEM_HELD]);
+
+  a_tail_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_tail_s4 == newest_held);
+
+  // Room of the frame in hand
+  logic [13:0] room_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) room_q <= '0;
+    else if (pack_open_s4) room_q <= pack_open_room_s4;
+  end
+
+  logic open_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) open_q <= 1'b0;
+    else if (pack_open_s4) open_q <= 1'b1;
+    else if (pack_close_s4 || pack_cut_s4) open_q <= 1'b0;
+  end
+
+  // Every full beat taken from the room, the rest still in the residue
+  a_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_q && (pack_residue_count_s4 != 2'd0) |->
+      pack_allow_s4 == room_q[1:0] &&
+      {2'b00, pack_left_s4, 2'b00} + pack_octets_s4 - 16'(pack_residue_count_s4) ==
+      {2'b00, room_q[13:2], 2'b00});
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind mms_asm_pack mms_asm_pack_checker u_pack_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .hold0_s4             (hold0_s4),
+    .hold1_s4             (hold1_s4),
+    .pack_tail_s4         (pack_tail_s4),
+    .pack_residue_count_s4(pack_residue_count_s4),
+    .pack_open_room_s4    (pack_open_room_s4),
+    .pack_open_s4         (pack_open_s4),
+    .pack_close_s4        (pack_close_s4),
+    .pack_cut_s4          (pack_cut_s4),
+    .pack_left_s4         (pack_left_s4),
+    .pack_allow_s4        (pack_allow_s4),
+    .pack_octets_s4       (pack_octets_s4)
 );

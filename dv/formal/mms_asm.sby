@@ -1,32 +1,34 @@
 [tasks]
-hold unbounded
-close unbounded
-order bounded
-once bounded
-good bounded
-drain bounded
-pending progress
+hold pdr
+close pdr
+order induction
+once induction
+good induction
+drain induction
+pending induction
+wrap reach
 
 [options]
-unbounded: mode prove
-bounded: mode bmc
-bounded: depth 22
-progress: mode bmc
-progress: depth 32
+pdr: mode prove
+induction: mode prove
+induction: depth 6
+reach: mode cover
+reach: depth 40
 
 [engines]
-unbounded: abc pdr
-bounded: smtbmc bitwuzla
-progress: smtbmc bitwuzla
+pdr: abc pdr
+induction: smtbmc bitwuzla
+reach: smtbmc bitwuzla
 
 [script]
 hold: read_slang -I. -DSTEP_FREE -DCHECK_HOLD mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
 close: read_slang -I. -DSTEP_FREE -DCHECK_CLOSE mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
-order: read_slang -I. -DCHECK_ORDER mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
-once: read_slang -I. -DCHECK_ONCE mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
-good: read_slang -I. -DCHECK_GOOD mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
-drain: read_slang -I. -DCHECK_DRAIN mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
-pending: read_slang -I. -DCHECK_PENDING mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
+order: read_slang -I. -DLEMMAS -DCHECK_ORDER mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
+once: read_slang -I. -DLEMMAS -DCHECK_ONCE mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
+good: read_slang -I. -DLEMMAS -DCHECK_GOOD mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
+drain: read_slang -I. -DLEMMAS -DCHECK_DRAIN mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
+pending: read_slang -I. -DLEMMAS -DCHECK_PENDING mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
+wrap: read_slang -I. -DCOVER_WRAP mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
 prep -top mms_asm_formal
 
 [files]

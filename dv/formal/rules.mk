@@ -2,7 +2,7 @@
 
 FORMAL_SBY := dv/formal/mms_asm.sby
 FORMAL_BUILD := build/formal
-FORMAL_TASKS := hold close order once good drain pending
+FORMAL_TASKS := hold close order once good drain pending wrap
 FORMAL_JOBS ?= 2
 FORMAL_TIMEOUT ?= 420
 CLEAN_DIRS += $(FORMAL_BUILD)
