@@ -110,7 +110,11 @@ module mms_merge (
   localparam [GAP_W-1:0] GAP_LONG = 2'd3;
   localparam [1:0] LANE_ERROR_TERM = 2'd1;
 
-  // Figures of the implemented rules, in words at one word per step
+  // Figures of the implemented rules, in words at one word per step. The worst
+  // hold is a fragment of 119 + 64 x addFragSize octets, which cannot break,
+  // decided in the step before hold: its second header word, 30 + 16 x
+  // addFragSize data words and its end word, then four steps to the pins.
+  // Release is the four steps from a decision to the pins.
   localparam [7:0] HOLD_ADVANCE_BASE = 8'd35;
   localparam [7:0] RELEASE_ADVANCE = 8'd4;
 
@@ -210,6 +214,8 @@ module mms_merge (
   wire link_lost = merge_link_fell || !merge_link_up_q;
   wire abandon_fragment = fmt_fragment && link_lost;
   wire exp_ready = exp_offer && exp_valid && exp_first;
+  // A new preemptable frame waits one cycle after a flush, because the
+  // buffer's registered offer may still show the flushed frame then.
   wire pre_ready = pre_offer && pre_valid && pre_first && !merge_pre_flush_q;
 
   // Unused lanes of a short last word go out as zero
@@ -412,6 +418,7 @@ module mms_merge (
         if (abandon_fragment) begin
           kind_next      = CMD_END;
           end_next       = END_ERROR;
+          // The buffer flushes up to the frame's last beat, which padding has already taken
           pre_flush      = !merge_in_pad;
           preempted_next = 1'b0;
           cnt_abandoned  = 1'b1;
