@@ -285,7 +285,7 @@ module mms_merge (
 
     kind_next         = CMD_IDLE;
     data_next         = {TX_DATA_W{1'b0}};
-    bytes_next        = FULL_WORD;
+    bytes_next        = {TX_BYTES_W{1'b0}};
     last_next         = 1'b0;
     end_next          = END_FCS;
     crc_pre_next      = 1'b0;
@@ -427,6 +427,7 @@ module mms_merge (
           state_next = ST_IDLE;
         end else if (merge_in_pad) begin
           kind_next       = CMD_DATA;
+          bytes_next      = FULL_WORD;
           crc_pre_next    = fmt_fragment;
           word_count_next = merge_word_count + 1'b1;
           if (merge_word_count == PAD_LAST_WORD) begin
@@ -453,6 +454,7 @@ module mms_merge (
           state_next               = ST_IDLE;
         end else begin
           kind_next       = CMD_DATA;
+          bytes_next      = FULL_WORD;
           exp_pop         = !use_pre;
           pre_pop         = use_pre;
           crc_pre_next    = fmt_fragment;
@@ -502,6 +504,7 @@ module mms_merge (
 
       ST_VR: begin
         kind_next     = CMD_DATA;
+        bytes_next    = FULL_WORD;
         crc_init_next = merge_vr_count == {WORDS_W{1'b0}};
         vr_count_next = merge_vr_count + 1'b1;
         if (merge_vr_count == VR_LAST_WORD) begin
@@ -578,7 +581,7 @@ module mms_merge (
       merge_end_lane    <= 2'd0;
       merge_kind_t1     <= CMD_IDLE;
       merge_data_t1     <= {TX_DATA_W{1'b0}};
-      merge_bytes_t1    <= FULL_WORD;
+      merge_bytes_t1    <= {TX_BYTES_W{1'b0}};
       merge_last_t1     <= 1'b0;
       merge_end_t1      <= END_FCS;
       merge_crc_pre_t1  <= 1'b0;
