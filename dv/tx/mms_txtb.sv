@@ -419,6 +419,10 @@ module mms_txtb;
     bit [31:0] value;
     for (int i = 0; i < C_NUM; i++) begin
       counter_e which = counter_e'(i);
+      if (i == C_HOLD && model.gate_used && !model.hold_known) begin
+        $display("note: HOLD not compared, the test gave the bench no gate entry ops");
+        continue;
+      end
       reg_read(R_CNT_BASE + 12'(4 * i), value);
       check(value >= model.counters[i] && value <= model.counters[i] + model.counter_slack[i],
             $sformatf("counter %s reads %0d, model %0d", which.name(), value, model.counters[i]));
@@ -447,8 +451,15 @@ module mms_txtb;
     ending = 1;
     if (model.errors != 0) failed += model.errors;
     failed += gate_failed;
-    $display("%s: %0d passed, %0d failed, %0d model checks, %0d mPackets, %0d frames", run_name,
-             passed, failed, model.checks, u_monitor.mpackets, model.frames_matched);
+    $display("%s: %0d mPackets, %0d frames, %0d breaks, %0d verify, %0d respond, counters %p",
+             run_name, u_monitor.mpackets, model.frames_matched, model.breaks, model.verify_starts,
+             model.respond_starts, model.counters);
+    $display(
+        "%s: express waits measured %0d (max %0d cycles at addFragSize 0), excluded %0d, quiet starts %0d (%0d to %0d cycles), hold words %0d (max %0d steps)",
+        run_name, model.exp_delay_count, model.exp_delay_max, model.exp_delay_excluded,
+        model.quiet_latency_count, model.quiet_latency_min, model.quiet_latency_max,
+        model.hold_checked_words, model.hold_octet_max);
+    $display("%s: %0d passed, %0d failed", run_name, passed, failed);
     if (failed != 0) $error("%s failed", run_name);
     $finish;
   endtask

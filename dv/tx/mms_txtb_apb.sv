@@ -1,4 +1,5 @@
 // APB3 master of the transmit testbench
+`timescale 1ns / 1ps
 module mms_txtb_apb (
     input  logic        clk,
     output logic        psel,

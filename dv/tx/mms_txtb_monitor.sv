@@ -1,4 +1,5 @@
 // Line monitor: decodes every mPacket on the transmit line and checks its form
+`timescale 1ns / 1ps
 module mms_txtb_monitor (
     input logic          clk,
     input logic          rst_n,
@@ -28,6 +29,8 @@ module mms_txtb_monitor (
   int mpackets;
   int unknown_words;
   int verify_headers;
+  kind_e start_kind[$];
+  longint start_taken[$];
 
   // Preemptable frame open across fragments
   bit frame_open;
@@ -255,12 +258,22 @@ module mms_txtb_monitor (
     in_packet = 0;
     words.delete();
     boundary_step = step_index + idle_words_after(term_lane) + 1;
+    if (trace)
+      $display(
+          "%0d monitor: terminate lane %0d, deficit now %0d, boundary %0d steps on",
+          cycle,
+          term_lane,
+          deficit,
+          boundary_step - step_index
+      );
   endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       if (model != null) begin
-        if (xgmii_tx_dv === 1'b1 && {xgmii_txc, xgmii_txd} !== IDLE_WORD)
+        // Edge 0 is left out: a reset that is already low in the random start
+        // state gives the flops no falling edge, so they reset at the first edge
+        if (xgmii_tx_dv === 1'b1 && {xgmii_txc, xgmii_txd} !== IDLE_WORD && cycle != 0)
           fail($sformatf("line not idle in reset: 0x%09x", {xgmii_txc, xgmii_txd}));
         reset_state();
       end
@@ -280,6 +293,12 @@ module mms_txtb_monitor (
         fail($sformatf("unknown line word %h", word));
       end else if (!in_packet) begin
         if (word == START_WORD) begin
+          if (trace)
+            $display(
+                "%0d monitor: start %0d steps after the first boundary",
+                cycle,
+                step_index - boundary_step
+            );
           if (step_index < boundary_step)
             fail($sformatf(
                  "start %0d words early for the gap and deficit idle count",
@@ -310,6 +329,8 @@ module mms_txtb_monitor (
             classify_header(word);
             check_counts();
             if (packet.kind == K_V) verify_headers++;
+            start_kind.push_back(packet.kind);
+            start_taken.push_back(packet.w0_taken_cycle);
             model.line_start(packet);
           end
         end else begin

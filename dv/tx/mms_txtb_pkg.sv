@@ -1,4 +1,5 @@
 // Codes, frames and helpers of the transmit testbench
+`timescale 1ns / 1ps
 package mms_txtb_pkg;
 
   import "DPI-C" function int unsigned mms_crc32(

@@ -1,4 +1,5 @@
 // AXI4-Stream client that sends txtb_frame beats with random tvalid gaps
+`timescale 1ns / 1ps
 module mms_txtb_source (
     input  logic          clk,
     input  logic          rst_n,

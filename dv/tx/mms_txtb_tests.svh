@@ -1,9 +1,47 @@
 // Tests of the transmit testbench: frames, rates, preemption, hold, errors and verify
 
+bit feeder_on;
+
 // Preemption active at once, with verification disabled
 task automatic preempt_on(int add_frag = 0);
   set_ctrl(CTRL_TX_EN | CTRL_PRE_EN | CTRL_VERIFY_DIS | (32'(add_frag) << 4));
   wait_cycles(8);
+endtask
+
+task automatic set_start_words(int express, int preemptable);
+  reg_write(R_START_WORDS, {19'd0, 5'(preemptable), 3'd0, 5'(express)});
+  wait_cycles(4);
+endtask
+
+// Beats of the start rule for a frame, and the first cycle it may start so
+// that it is offered in cycle offer (its beats back to back from not_before + 1)
+function automatic int rule_beats(txtb_frame f, int words);
+  int closing = (f.lerr_beat >= 0) ? f.lerr_beat + 1 : f.beats();
+  return (words < closing) ? words : closing;
+endfunction
+
+function automatic void offer_at(txtb_frame f, longint offer, int words);
+  f.not_before = offer - 2 - rule_beats(f, words);
+endfunction
+
+// First edge whose sampled ptp_time is at or past total_ns; call at a falling edge
+function automatic longint edge_of_time(longint unsigned total_ns);
+  longint unsigned value = ptp_total_ns;
+  int fraction = ptp_fraction;
+  longint n = cycle;
+  while (value < total_ns) begin
+    fraction++;
+    if (fraction == 5) begin
+      fraction = 0;
+      value += 4;
+    end else value += 3;
+    n++;
+  end
+  return n;
+endfunction
+
+task automatic wait_until(longint target);
+  while (cycle < target) @(posedge clk);
 endtask
 
 task automatic test_smoke();
@@ -20,15 +58,22 @@ task automatic test_smoke();
   send_random(PRE, 4, 1, 1518);
 endtask
 
-// Random frames on both classes with gaps between and inside frames
+// Random frames on both classes with gaps between and inside frames, and
+// resets under traffic with +resets=N
 task automatic test_random();
   int frames = 300;
+  int resets = 0;
+  int reset_every;
   void'($value$plusargs("frames=%d", frames));
+  void'($value$plusargs("resets=%d", resets));
+  reset_every = frames / (resets + 1);
   partner_verify_mean = 3000;
-  partner_delay_max   = 2000;
+  partner_delay_max = 2000;
+  partner_respond_percent = 90;
+  reg_write(R_VERIFY_TIME, 6000);
+  reg_write(R_VERIFY_LIMIT, 20);
   set_ctrl(CTRL_TX_EN | CTRL_PRE_EN | (32'(rnd_range(0, 3)) << 4));
-  reg_write(R_VERIFY_TIME, 5000);
-  reg_write(R_START_WORDS, {19'd0, 5'd16, 3'd0, 5'd4});
+  set_start_words(rnd_range(1, 6), rnd_range(4, 20));
   u_exp_src.gap_percent = 60;
   u_exp_src.gap_max = 600;
   u_pre_src.gap_percent = 30;
@@ -40,15 +85,786 @@ task automatic test_random();
   for (int i = 0; i < frames; i++) begin
     if (chance(35)) send(new_frame(EXP, random_length(1, 1518)));
     else send(new_frame(PRE, random_length(1, 1518)));
-    if (u_pre_src.pending.size() > 8 || u_exp_src.pending.size() > 8)
-      while (u_pre_src.pending.size() > 2 && u_exp_src.pending.size() > 2) wait_cycles(50);
+    if (chance(3)) send_bad_frame(chance(50) ? EXP : PRE);
+    while (u_pre_src.pending.size() > 6 || u_exp_src.pending.size() > 6) wait_cycles(50);
+    if (resets > 0 && i % reset_every == reset_every - 1 && i < frames - 10) begin
+      wait_cycles(rnd_range(0, 2000));
+      apply_reset(rnd_range(1, 6));
+      reg_write(R_VERIFY_TIME, 6000);
+      reg_write(R_VERIFY_LIMIT, 20);
+      set_ctrl(CTRL_TX_EN | CTRL_PRE_EN | (32'(rnd_range(0, 3)) << 4));
+      set_start_words(rnd_range(1, 6), rnd_range(4, 20));
+    end
   end
+endtask
+
+// A frame with a client abort, a length error or a client pause
+task automatic send_bad_frame(int cls);
+  txtb_frame f = new_frame(cls, random_length(1, 600));
+  case (rnd_range(
+      0, 4
+  ))
+    0: f.set_abort(1);
+    1: begin
+      f.data.delete();
+      repeat (f.len_field + rnd_range(1, 40)) f.data.push_back(8'(rnd()));
+      rebuild_keep_length(f);
+    end
+    2: begin
+      void'(f.data.pop_back());
+      if (f.data.size() == 0) f.data.push_back(8'h11);
+      if (f.len_field == 1) f.len_field = 2;
+      rebuild_keep_length(f);
+    end
+    3: begin
+      f.pause_beat   = rnd_range(1, f.beats());
+      f.pause_cycles = rnd_range(10, 80);
+    end
+    default: begin
+      if (f.beats() > 1) f.beat_keep[rnd_range(0, f.beats()-2)] = 4'h7;
+      f.find_length_error();
+    end
+  endcase
+  send(f);
+endtask
+
+// Beats again from f.data, with the length field kept
+function automatic void rebuild_keep_length(txtb_frame f);
+  int length = f.len_field;
+  bit abort = f.abort;
+  f.build(length);
+  f.set_abort(abort);
+  f.find_length_error();
+endfunction
+
+// Back-to-back minimum frames at the minimum average gap
+task automatic line_rate_phase(string what, int express_count, int pre_count, int lo, int hi);
+  txtb_frame frames[$];
+  longint first_taken = -1;
+  longint last_taken = -1;
+  int count = express_count + pre_count;
+  real words;
+  u_exp_src.stopped = 1;
+  u_pre_src.stopped = 1;
+  for (int i = 0; i < count; i++) begin
+    txtb_frame f = new_frame((i < express_count) ? EXP : PRE, rnd_range(lo, hi));
+    frames.push_back(f);
+  end
+  // interleave the classes in the model order of each client
+  foreach (frames[i]) send(frames[i]);
+  // let both buffers fill before the line starts
+  wait_cycles(2);
+  u_exp_src.stopped = 0;
+  u_pre_src.stopped = 0;
+  wait_sent();
+  wait_cycles(LAG + 40 * period);
+  foreach (frames[i]) begin
+    if (frames[i].w0_taken < 0) continue;
+    if (first_taken < 0 || frames[i].w0_taken < first_taken) first_taken = frames[i].w0_taken;
+    if (frames[i].w0_taken > last_taken) last_taken = frames[i].w0_taken;
+  end
+  words = real'(model.steps_between(first_taken, last_taken)) / real'(count - 1);
+  figure($sformatf("line-rate-%s-P%0d", what, period), $sformatf("%0.3f words per frame", words),
+         "21.000 for 60-octet frames", words <= 21.0 + 1e-9);
+endtask
+
+task automatic test_line_rate();
+  preempt_on();
+  set_start_words(2, 8);
+  line_rate_phase("express", 200, 0, 60, 60);
+  line_rate_phase("preemptable", 0, 200, 60, 60);
+  line_rate_phase("mixed", 150, 150, 60, 60);
+  line_rate_phase("mixed-padded", 150, 150, 1, 60);
+endtask
+
+// Express start on a quiet line, whatever has gone before
+task automatic test_latency();
+  int lat_min = 1 << 30;
+  int lat_max = -1;
+  int target_min = 4 * period + 2;
+  int target_max = 5 * period + 1;
+  int runs = 60;
+  partner_delay_max = 200;
+  for (int i = 0; i < runs; i++) begin
+    txtb_frame f;
+    int latency;
+    case (rnd_range(
+        0, 3
+    ))
+      0: preempt_on(rnd_range(0, 3));
+      1: set_ctrl(CTRL_TX_EN | CTRL_PRE_EN);
+      2: set_ctrl(CTRL_TX_EN);
+      default: ;
+    endcase
+    set_start_words(rnd_range(1, 8), rnd_range(1, 31));
+    if (chance(50)) begin
+      send_random(PRE, rnd_range(1, 3), 1, 400);
+      send_random(EXP, rnd_range(0, 2), 1, 200);
+    end
+    wait_sent();
+    wait_cycles(rnd_range(0, 30));
+    f = new_frame(EXP, random_length(1, 300));
+    @(negedge clk);
+    f.not_before = cycle + 2;
+    send(f);
+    wait_sent();
+    wait_cycles(LAG + 40 * period);
+    latency = int'(f.w0_taken - f.offer_edge);
+    check(f.w0_taken >= 0 && f.offer_edge >= 0, "latency frame measured");
+    if (latency < lat_min) lat_min = latency;
+    if (latency > lat_max) lat_max = latency;
+  end
+  figure($sformatf("express-quiet-start-P%0d-min", period), $sformatf("%0d cycles", lat_min),
+         $sformatf("%0d to %0d", target_min, target_max), lat_min >= target_min);
+  figure($sformatf("express-quiet-start-P%0d-max", period), $sformatf("%0d cycles", lat_max),
+         $sformatf("%0d to %0d", target_min, target_max), lat_max <= target_max);
+  if (period == 1)
+    figure("express-quiet-start-10g-spread", $sformatf("%0d cycles", lat_max - lat_min), "0",
+           lat_max == lat_min);
+endtask
+
+// Worst case of the express delay bound: an unbreakable remainder started
+// one step before the express offer
+task automatic worst_case_express(int add, output int delay);
+  txtb_frame pre_frame;
+  txtb_frame exp_frame;
+  longint offer;
+  wait_sent();
+  wait_cycles(20);
+  pre_frame = new_frame(PRE, 119 + 64 * add);
+  exp_frame = new_frame(EXP, rnd_range(60, 200));
+  @(negedge clk);
+  offer = cycle + 30;
+  offer_at(pre_frame, offer, 8);
+  offer_at(exp_frame, offer + 1, 2);
+  send(pre_frame);
+  send(exp_frame);
+  wait_sent();
+  wait_cycles(LAG + 40);
+  check(pre_frame.w0_cycle == offer, $sformatf(
+        "worst-case fragment chosen in cycle %0d, planned %0d", pre_frame.w0_cycle, offer));
+  delay = int'(exp_frame.w0_taken - exp_frame.offer_edge);
+endtask
+
+// Express delay at 10 Gb/s with preemption active: random traffic, then the directed worst case
+task automatic test_express_delay();
+  int add = 0;
+  int frames = 400;
+  int worst;
+  int bound;
+  void'($value$plusargs("add_frag=%d", add));
+  bound = 41 + 16 * add;
+  preempt_on(add);
+  set_start_words(2, 8);
+  if ($test$plusargs("gaps")) begin
+    u_exp_src.inside_percent = 5;
+    u_exp_src.inside_max = 2;
+    u_pre_src.inside_percent = 5;
+    u_pre_src.inside_max = 3;
+    set_start_words(4, 24);
+  end
+  u_exp_src.gap_percent = 100;
+  u_exp_src.gap_max = 300;
+  for (int i = 0; i < frames; i++) begin
+    if (chance(30)) send(new_frame(EXP, random_length(1, 300)));
+    else send(new_frame(PRE, chance(50) ? rnd_range(60, 130 + 64 * add) : random_length(1, 1518)));
+    while (u_pre_src.pending.size() > 4 || u_exp_src.pending.size() > 4) wait_cycles(20);
+  end
+  wait_sent();
+  wait_cycles(LAG + 40);
+  check(model.exp_delay_count > 50, $sformatf(
+        "only %0d express waits measured", model.exp_delay_count));
+  figure($sformatf("express-delay-random-a%0d", add), $sformatf(
+         "%0d cycles over %0d frames", model.exp_delay_max_any, model.exp_delay_count), $sformatf(
+         "at most %0d", bound), model.exp_delay_max_any <= bound);
+  u_exp_src.gap_percent = 0;
+  u_exp_src.inside_percent = 0;
+  u_pre_src.inside_percent = 0;
+  set_start_words(2, 8);
+  worst = 0;
+  for (int i = 0; i < 4; i++) begin
+    int delay;
+    worst_case_express(add, delay);
+    if (delay > worst) worst = delay;
+  end
+  figure($sformatf("express-delay-worst-case-a%0d", add), $sformatf("%0d cycles", worst), $sformatf(
+         "at most %0d", bound), worst <= bound);
+endtask
+
+// Breaks at every word around 60 octets before the end: MT1 and the break-rule review
+task automatic test_break_rule();
+  int add = 0;
+  int lo;
+  int hi;
+  void'($value$plusargs("add_frag=%d", add));
+  lo = 116 + 64 * add;
+  hi = 136 + 64 * add;
+  preempt_on(add);
+  set_start_words(2, 8);
+  for (int length = lo; length <= hi; length++) begin
+    for (int step = 0; step <= (length + 3) / 4 + 2; step++) begin
+      txtb_frame pre_frame = new_frame(PRE, length);
+      txtb_frame exp_frame = new_frame(EXP, 60);
+      longint offer;
+      wait_sent(8);
+      @(negedge clk);
+      offer = cycle + 30;
+      offer_at(pre_frame, offer, 8);
+      offer_at(exp_frame, offer + step, 2);
+      send(pre_frame);
+      send(exp_frame);
+    end
+  end
+  wait_sent();
+  check(model.breaks > 0, "no break in the sweep");
+endtask
+
+// Hold from the gate list: quiet line at the window start, release figure
+task automatic test_hold();
+  int add = 0;
+  int cycles = 12;
+  int hold_ns;
+  int window_ns = 2_000;
+  int release_ns = 6_000;
+  longint unsigned base;
+  int worst_window = -1;
+  int worst_release = -1;
+  void'($value$plusargs("add_frag=%d", add));
+  hold_ns = ((38 + 16 * add) * 16 + 4) / 5 + 8;
+  preempt_on(add);
+  set_start_words(2, 8);
+  list_entry(0, 1, 8'h01, hold_ns);
+  list_entry(1, 0, 8'h02, window_ns);
+  list_entry(2, 2, 8'h04, release_ns);
+  @(negedge clk);
+  base = ptp_total_ns + 40_000;
+  list_commit(32'(base / 64'd1_000_000_000), 32'(base % 64'd1_000_000_000),
+              hold_ns + window_ns + release_ns, 3);
+  u_pre_src.inside_percent = 0;
+  feeder_on = 1;
+  fork
+    while (feeder_on) begin
+      if (u_pre_src.pending.size() < 3) send(new_frame(PRE, random_length(100, 1518)));
+      wait_cycles(16);
+    end
+  join_none
+  for (int k = 0; k < cycles; k++) begin
+    longint unsigned start = base + 64'(k) * 64'(hold_ns + window_ns + release_ns);
+    longint t_hold;
+    longint t_window;
+    longint t_release;
+    txtb_frame exp_frame;
+    int window_delay;
+    int release_delay = -1;
+    @(negedge clk);
+    t_hold = edge_of_time(start);
+    t_window = edge_of_time(start + 64'(hold_ns));
+    t_release = edge_of_time(start + 64'(hold_ns + window_ns));
+    exp_frame = new_frame(EXP, rnd_range(60, 300));
+    offer_at(exp_frame, t_window, 2);
+    check(exp_frame.not_before > cycle, "window frame scheduled in time");
+    send(exp_frame);
+    wait_until(t_release + 400);
+    wait_cycles(LAG + 60);
+    window_delay = int'(exp_frame.w0_taken - t_window);
+    if (window_delay > worst_window) worst_window = window_delay;
+    foreach (u_monitor.start_taken[i])
+    if (u_monitor.start_taken[i] > t_release + 3 && release_delay < 0 &&
+            (u_monitor.start_kind[i] == K_S || u_monitor.start_kind[i] == K_C))
+      release_delay = int'(u_monitor.start_taken[i] - (t_release + 3));
+    if (release_delay > worst_release) worst_release = release_delay;
+  end
+  feeder_on = 0;
+  wait_cycles(20);
+  reg_write(R_GATE_CTRL, 32'h0000_FF00);
+  figure($sformatf("hold-to-last-preemptable-octet-a%0d", add), $sformatf(
+         "%0d steps", model.hold_octet_max), $sformatf("at most %0d", 35 + 16 * add),
+         model.hold_octet_max <= 35 + 16 * add && model.hold_checked_words > 0);
+  figure($sformatf("express-at-window-start-a%0d", add), $sformatf(
+         "W0 on the pins %0d cycles after the offer", worst_window), "4", worst_window == 4);
+  figure($sformatf("release-to-preemptable-w0-a%0d", add), $sformatf("%0d cycles", worst_release),
+         "4", worst_release == 4);
+endtask
+
+// Hold asserted and released inside one fragment: early in a fragment with
+// addFragSize 3, where no break is allowed yet, near a frame's end, and in the
+// middle, where it breaks and the continuation follows the release
+task automatic test_hold_inside();
+  longint unsigned base;
+  for (int k = 0; k < 12; k++) begin
+    int add = (k % 3 == 0) ? 3 : 0;
+    int length = (k % 3 == 1) ? 200 : 1000;
+    int lead = (k % 3 == 1) ? 40 : 4 + 6 * k;
+    txtb_frame pre_frame = new_frame(PRE, length);
+    longint t_hold;
+    wait_sent();
+    reg_write(R_GATE_CTRL, 32'h0000_FF00);
+    preempt_on(add);
+    set_start_words(2, 8);
+    list_entry(0, 1, 8'h11, 64);
+    list_entry(1, 2, 8'h22, 20_000);
+    wait_cycles(10);
+    @(negedge clk);
+    base   = ptp_total_ns + 5_000;
+    t_hold = edge_of_time(base);
+    list_commit(32'(base / 64'd1_000_000_000), 32'(base % 64'd1_000_000_000), 30_000, 2);
+    offer_at(pre_frame, t_hold + 3 - lead, 8);
+    send(pre_frame);
+    wait_sent();
+    wait_cycles(LAG + 40);
+    if (add == 3 && lead < 40)
+      check(!pre_frame.broken, "no break under a short hold before addFragSize 3 allows one");
+  end
+  reg_write(R_GATE_CTRL, 32'h0000_FF00);
+endtask
+
+// Respond and verify requests made during hold wait for the release
+task automatic test_verify_hold();
+  longint unsigned base;
+  longint t_hold;
+  longint t_window;
+  longint t_release;
+  txtb_frame exp_frame;
+  int hold_ns = 130;
+  int window_ns = 8_000;
+  partner_respond_percent = 0;
+  reg_write(R_VERIFY_TIME, 1500);
+  reg_write(R_VERIFY_LIMIT, 50);
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN);
+  set_start_words(2, 8);
+  list_entry(0, 1, 8'h0F, hold_ns);
+  list_entry(1, 0, 8'hF0, window_ns);
+  list_entry(2, 2, 8'h3C, 100_000);
+  wait_cycles(300);
+  @(negedge clk);
+  base = ptp_total_ns + 30_000;
+  list_commit(32'(base / 64'd1_000_000_000), 32'(base % 64'd1_000_000_000),
+              hold_ns + window_ns + 100_000, 3);
+  @(negedge clk);
+  t_hold = edge_of_time(base);
+  t_window = edge_of_time(base + 64'(hold_ns));
+  t_release = edge_of_time(base + 64'(hold_ns + window_ns));
+  exp_frame = new_frame(EXP, 100);
+  offer_at(exp_frame, t_window, 2);
+  send(exp_frame);
+  wait_until(t_hold + 10);
+  pulse_verify();
+  wait_until(t_window + 200);
+  pulse_verify();
+  wait_until(t_release + 600);
+  wait_cycles(LAG);
+  figure("express-at-window-start-with-requests", $sformatf(
+         "%0d cycles after the offer", exp_frame.w0_taken - t_window), "4",
+         exp_frame.w0_taken - t_window == 4);
+  check(model.respond_starts >= 1, "the respond goes out after the release");
+  reg_write(R_GATE_CTRL, 32'h0000_FF00);
+  partner_respond_percent = 100;
+  wait_cycles(6000);
+endtask
+
+// Underruns on each class and inside a continuation
+task automatic test_underrun();
+  txtb_frame f;
+  set_start_words(2, 8);
+  f = new_frame(EXP, 400);
+  f.pause_beat = 10;
+  f.pause_cycles = 40;
+  send(f);
+  send(new_frame(EXP, 100));
+  wait_sent();
+  f = new_frame(PRE, 400);
+  f.pause_beat = 20;
+  f.pause_cycles = 60;
+  send(f);
+  send(new_frame(PRE, 100));
+  wait_sent();
+  preempt_on();
+  f = new_frame(PRE, 400);
+  f.pause_beat = 20;
+  f.pause_cycles = 60;
+  send(f);
+  send(new_frame(PRE, 100));
+  wait_sent();
+  begin
+    txtb_frame pre_frame = new_frame(PRE, 800);
+    txtb_frame exp_frame = new_frame(EXP, 64);
+    longint offer;
+    @(negedge clk);
+    offer = cycle + 30;
+    offer_at(pre_frame, offer, 8);
+    offer_at(exp_frame, offer + 12, 2);
+    pre_frame.pause_beat   = 60;
+    pre_frame.pause_cycles = 100;
+    send(pre_frame);
+    send(exp_frame);
+    send(new_frame(PRE, 300));
+    wait_sent();
+    wait_cycles(LAG + 40);
+    check(pre_frame.broken, "the frame underrun in its continuation was broken first");
+  end
+  check_underruns(3, 1);
+endtask
+
+task automatic check_underruns(int pre_count, int exp_count);
+  wait_cycles(LAG + 40);
+  check(model.counters[C_PRE_UNDERRUN] == pre_count, $sformatf(
+        "%0d preemptable underruns, %0d planned", model.counters[C_PRE_UNDERRUN], pre_count));
+  check(model.counters[C_EXP_UNDERRUN] == exp_count, $sformatf(
+        "%0d express underruns, %0d planned", model.counters[C_EXP_UNDERRUN], exp_count));
+endtask
+
+// Length errors: last beat early and late, bad keep, zero length, in a continuation
+task automatic test_length_error();
+  for (int cls = 0; cls < 2; cls++) begin
+    txtb_frame f;
+    f = new_frame(cls, 200);
+    void'(f.data.pop_back());
+    repeat (60) void'(f.data.pop_back());
+    rebuild_keep_length(f);
+    send(f);
+    f = new_frame(cls, 100);
+    repeat (100) f.data.push_back(8'(rnd()));
+    rebuild_keep_length(f);
+    send(f);
+    f = new_frame(cls, 30);
+    repeat (50) f.data.push_back(8'(rnd()));
+    rebuild_keep_length(f);
+    send(f);
+    f = new_frame(cls, 300);
+    f.beat_keep[20] = 4'h3;
+    f.find_length_error();
+    send(f);
+    f = new_frame(cls, 300);
+    f.beat_user[0][13:0] = 0;
+    f.len_field = 0;
+    f.find_length_error();
+    send(f);
+    f = new_frame(cls, 3);
+    f.data.push_back(8'h44);
+    f.data.push_back(8'h45);
+    rebuild_keep_length(f);
+    send(f);
+    send(new_frame(cls, 90));
+    wait_sent();
+  end
+  preempt_on();
+  begin
+    txtb_frame pre_frame = new_frame(PRE, 700);
+    txtb_frame exp_frame = new_frame(EXP, 64);
+    longint offer;
+    repeat (200) pre_frame.data.push_back(8'(rnd()));
+    rebuild_keep_length(pre_frame);
+    @(negedge clk);
+    offer = cycle + 30;
+    offer_at(pre_frame, offer, 8);
+    offer_at(exp_frame, offer + 12, 2);
+    send(pre_frame);
+    send(exp_frame);
+    send(new_frame(PRE, 100));
+    wait_sent();
+  end
+endtask
+
+// Client aborts on each class and on a preempted frame's final fragment
+task automatic test_abort();
+  txtb_frame f;
+  f = new_frame(EXP, 61);
+  f.set_abort(1);
+  send(f);
+  f = new_frame(EXP, 20);
+  f.set_abort(1);
+  send(f);
+  f = new_frame(PRE, 64);
+  f.set_abort(1);
+  send(f);
+  wait_sent();
+  preempt_on();
+  f = new_frame(PRE, 333);
+  f.set_abort(1);
+  send(f);
+  wait_sent();
+  begin
+    txtb_frame pre_frame = new_frame(PRE, 500);
+    txtb_frame exp_frame = new_frame(EXP, 64);
+    longint offer;
+    pre_frame.set_abort(1);
+    @(negedge clk);
+    offer = cycle + 30;
+    offer_at(pre_frame, offer, 8);
+    offer_at(exp_frame, offer + 10, 2);
+    send(pre_frame);
+    send(exp_frame);
+    wait_sent();
+    wait_cycles(LAG + 40);
+    check(pre_frame.broken, "the aborted frame was preempted");
+  end
+  check(model.counters[C_PRE_ABORT] == 3 && model.counters[C_EXP_ABORT] == 2,
+        "aborts counted by the model as sent");
+endtask
+
+// PRE_EN cleared while a frame is preempted, and set again
+task automatic test_pre_en();
+  txtb_frame pre_frame = new_frame(PRE, 900);
+  txtb_frame exp_frame = new_frame(EXP, 64);
+  txtb_frame late_exp;
+  longint offer;
+  preempt_on();
+  set_start_words(2, 8);
+  @(negedge clk);
+  offer = cycle + 30;
+  offer_at(pre_frame, offer, 8);
+  offer_at(exp_frame, offer + 8, 2);
+  pre_frame.pause_beat   = 15;
+  pre_frame.pause_cycles = 300;
+  send(pre_frame);
+  send(exp_frame);
+  wait_until(offer + 120);
+  set_ctrl(CTRL_TX_EN | CTRL_VERIFY_DIS);
+  late_exp = new_frame(EXP, 64);
+  late_exp.not_before = offer + 420 + 60;
+  send(late_exp);
+  send(new_frame(PRE, 400));
+  wait_sent();
+  wait_cycles(LAG + 40);
+  check(
+      pre_frame.broken && pre_frame.fragments == 1, $sformatf(
+      "preempted frame completed in one unbreakable continuation (%0d breaks)", pre_frame.fragments
+      ));
+  preempt_on();
+  send(new_frame(PRE, 400));
+  wait_cycles(20);
+  send(new_frame(EXP, 64));
+endtask
+
+// Verification that fails for want of a respond
+task automatic test_verify_fail();
+  partner_respond_percent = 0;
+  reg_write(R_VERIFY_TIME, 1000);
+  reg_write(R_VERIFY_LIMIT, 3);
+  set_ctrl(CTRL_TX_EN);
+  wait_cycles(20);
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN);
+  wait_cycles(5000);
+  check(model.vstat == VSTAT_FAILED, $sformatf("model status %0d after three verifies", model.vstat
+        ));
+  send_random(PRE, 4, 100, 600);
+  send_random(EXP, 3, 60, 200);
+endtask
+
+// link_up falling inside a fragment, between fragments and inside a verify
+task automatic test_link();
+  txtb_frame pre_frame;
+  txtb_frame exp_frame;
+  longint offer;
+  preempt_on();
+  set_start_words(2, 8);
+  pre_frame = new_frame(PRE, 1000);
+  @(negedge clk);
+  offer = cycle + 30;
+  offer_at(pre_frame, offer, 8);
+  send(pre_frame);
+  send(new_frame(PRE, 200));
+  wait_until(offer + 60);
+  set_link(0);
+  wait_cycles(40);
+  set_link(1);
+  wait_sent();
+  // between fragments
+  pre_frame = new_frame(PRE, 900);
+  exp_frame = new_frame(EXP, 64);
+  @(negedge clk);
+  offer = cycle + 30;
+  offer_at(pre_frame, offer, 8);
+  offer_at(exp_frame, offer + 8, 2);
+  pre_frame.pause_beat   = 15;
+  pre_frame.pause_cycles = 300;
+  send(pre_frame);
+  send(exp_frame);
+  send(new_frame(PRE, 150));
+  wait_until(offer + 150);
+  set_link(0);
+  wait_cycles(10);
+  set_link(1);
+  wait_sent();
+  // inside a verify mPacket
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN);
+  partner_delay_min = 3000;
+  partner_delay_max = 3000;
+  begin
+    int seen = u_monitor.verify_headers;
+    set_link(0);
+    wait_cycles(20);
+    set_link(1);
+    while (u_monitor.verify_headers == seen) @(posedge clk);
+    wait_cycles(4);
+    set_link(0);
+    wait_cycles(5);
+    set_link(1);
+  end
+  partner_delay_min = 20;
+  partner_delay_max = 200;
+  wait_cycles(8000);
+  check(model.vstat == VSTAT_SUCCEEDED, "verification succeeds after the link came back");
+  send_random(PRE, 3, 100, 800);
+endtask
+
+// MT2: the continuation goes before a second preemptable frame already offered
+task automatic test_mt2();
+  txtb_frame first = new_frame(PRE, 1200);
+  txtb_frame second = new_frame(PRE, 300);
+  txtb_frame exp_frame = new_frame(EXP, 64);
+  longint offer;
+  preempt_on();
+  set_start_words(2, 8);
+  @(negedge clk);
+  offer = cycle + 30;
+  offer_at(first, offer, 8);
+  offer_at(exp_frame, offer + 20, 2);
+  send(first);
+  send(second);
+  send(exp_frame);
+  wait_sent();
+  wait_cycles(LAG + 40);
+  check(first.broken && second.w0_cycle > first.last_word_cycle,
+        "continuation of the first frame before SMD-S of the second");
+endtask
+
+// MT3: hold right after a long frame starts, released later
+task automatic test_mt3();
+  txtb_frame f = new_frame(PRE, 1500);
+  longint unsigned base;
+  longint t_hold;
+  longint t_release;
+  preempt_on();
+  set_start_words(2, 8);
+  list_entry(0, 1, 8'h81, 3_000);
+  list_entry(1, 2, 8'h18, 50_000);
+  @(negedge clk);
+  base = ptp_total_ns + 10_000;
+  list_commit(32'(base / 64'd1_000_000_000), 32'(base % 64'd1_000_000_000), 53_000, 2);
+  @(negedge clk);
+  t_hold = edge_of_time(base);
+  t_release = edge_of_time(base + 3_000);
+  offer_at(f, t_hold - 2, 8);
+  send(f);
+  wait_until(t_release + 1000);
+  wait_cycles(LAG + 40);
+  check(f.broken && f.fragments == 1, $sformatf("one break under hold (%0d)", f.fragments));
+  reg_write(R_GATE_CTRL, 32'h0000_FF00);
+endtask
+
+// MT4: p_active low while a 300-octet frame starts; it goes whole with SMD-E
+task automatic test_mt4();
+  txtb_frame pre_frame = new_frame(PRE, 300);
+  txtb_frame exp_frame = new_frame(EXP, 64);
+  longint offer;
+  partner_respond_percent = 0;
+  reg_write(R_VERIFY_TIME, 3_000_000);
+  set_ctrl(CTRL_TX_EN);
+  wait_cycles(10);
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN);
+  set_start_words(2, 8);
+  wait_cycles(200);
+  @(negedge clk);
+  offer = cycle + 30;
+  offer_at(pre_frame, offer, 8);
+  offer_at(exp_frame, offer + 20, 2);
+  send(pre_frame);
+  send(exp_frame);
+  wait_sent();
+  wait_cycles(LAG + 40);
+  check(pre_frame.whole_e && !pre_frame.broken, "the frame went whole with SMD-E");
+  check(exp_frame.w0_cycle > pre_frame.last_word_cycle, "the express frame waited for its end");
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN | CTRL_VERIFY_DIS);
+endtask
+
+// MT5: addFragSize lowered from 1 to 0 during a fragment, express offered at once
+task automatic test_mt5();
+  txtb_frame pre_frame = new_frame(PRE, 600);
+  txtb_frame exp_frame = new_frame(EXP, 64);
+  longint offer;
+  preempt_on(1);
+  set_start_words(2, 8);
+  @(negedge clk);
+  offer = cycle + 40;
+  offer_at(pre_frame, offer, 8);
+  send(pre_frame);
+  wait_until(offer + 3);
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN | CTRL_VERIFY_DIS);
+  @(negedge clk);
+  exp_frame.not_before = cycle;
+  send(exp_frame);
+  wait_sent();
+  wait_cycles(LAG + 40);
+  check(pre_frame.broken, "the fragment was broken");
+endtask
+
+// MT6: verify pulses in the decision step of a respond W0 and during the respond
+task automatic test_mt6();
+  int respond_before;
+  wait_sent();
+  wait_cycles(200);
+  respond_before = model.respond_starts;
+  @(negedge clk);
+  force_verify = 1;
+  @(negedge clk);
+  force_verify = 1;
+  wait_cycles(8);
+  pulse_verify();
+  wait_cycles(400);
+  wait_cycles(LAG);
+  check(model.respond_starts - respond_before == 2, $sformatf(
+        "%0d respond mPackets for pulses at the start and during the respond",
+        model.respond_starts - respond_before
+        ));
+endtask
+
+// MT7: link_up falls and rises, then a respond arrives before the first new verify
+task automatic test_mt7();
+  partner_respond_percent = 0;
+  reg_write(R_VERIFY_TIME, 2000);
+  reg_write(R_VERIFY_LIMIT, 10);
+  set_ctrl(CTRL_TX_EN);
+  wait_cycles(10);
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN);
+  wait_cycles(300);
+  set_ctrl(CTRL_PRE_EN);
+  set_link(0);
+  wait_cycles(20);
+  set_link(1);
+  wait_cycles(20);
+  pulse_respond();
+  wait_cycles(20);
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN);
+  wait_cycles(LAG + 50);
+  check(model.vstat == VSTAT_SUCCEEDED, "a respond before the new verify completes verification");
+  send_random(PRE, 3, 200, 600);
+  send(new_frame(EXP, 64));
 endtask
 
 task automatic run_test(input string name);
   case (name)
-    "smoke":  test_smoke();
+    "smoke": test_smoke();
     "random": test_random();
-    default:  run_gate_test(name);
+    "line_rate": test_line_rate();
+    "latency": test_latency();
+    "express_delay": test_express_delay();
+    "break_rule": test_break_rule();
+    "hold": test_hold();
+    "hold_inside": test_hold_inside();
+    "verify_hold": test_verify_hold();
+    "underrun": test_underrun();
+    "length_error": test_length_error();
+    "abort": test_abort();
+    "pre_en": test_pre_en();
+    "verify_fail": test_verify_fail();
+    "link": test_link();
+    "mt2": test_mt2();
+    "mt3": test_mt3();
+    "mt4": test_mt4();
+    "mt5": test_mt5();
+    "mt6": test_mt6();
+    "mt7": test_mt7();
+    default: run_gate_test(name);
   endcase
 endtask

@@ -24,8 +24,46 @@ endef
 $(eval $(call txtb_test,smoke,smoke,101,))
 $(eval $(call txtb_test,random-10g,random,111,+period=1))
 $(eval $(call txtb_test,random-5g,random,112,+period=2))
-$(eval $(call txtb_test,random-2g5,random,113,+period=4 +frames=150))
-$(eval $(call txtb_test,random-1g,random,114,+period=10 +frames=80))
+$(eval $(call txtb_test,random-2g5,random,113,+period=4 +frames=200))
+$(eval $(call txtb_test,random-1g,random,114,+period=10 +frames=100))
+$(eval $(call txtb_test,random-reset,random,115,+period=1 +frames=300 +resets=4))
+$(eval $(call txtb_test,line-rate-10g,line_rate,121,+period=1))
+$(eval $(call txtb_test,line-rate-5g,line_rate,122,+period=2))
+$(eval $(call txtb_test,line-rate-2g5,line_rate,123,+period=4))
+$(eval $(call txtb_test,line-rate-1g,line_rate,124,+period=10))
+$(eval $(call txtb_test,latency-10g,latency,131,+period=1))
+$(eval $(call txtb_test,latency-5g,latency,132,+period=2))
+$(eval $(call txtb_test,latency-2g5,latency,133,+period=4))
+$(eval $(call txtb_test,latency-1g,latency,134,+period=10))
+$(eval $(call txtb_test,express-delay-a0,express_delay,141,+add_frag=0))
+$(eval $(call txtb_test,express-delay-a1,express_delay,142,+add_frag=1))
+$(eval $(call txtb_test,express-delay-a2,express_delay,143,+add_frag=2))
+$(eval $(call txtb_test,express-delay-a3,express_delay,144,+add_frag=3))
+$(eval $(call txtb_test,express-delay-gaps,express_delay,145,+add_frag=0 +gaps))
+$(eval $(call txtb_test,break-rule-a0,break_rule,151,+add_frag=0))
+$(eval $(call txtb_test,break-rule-a1,break_rule,152,+add_frag=1))
+$(eval $(call txtb_test,hold-a0,hold,161,+add_frag=0))
+$(eval $(call txtb_test,hold-a2,hold,162,+add_frag=2))
+$(eval $(call txtb_test,hold-inside,hold_inside,163,))
+$(eval $(call txtb_test,verify-hold,verify_hold,164,))
+$(eval $(call txtb_test,underrun,underrun,171,))
+$(eval $(call txtb_test,length-error,length_error,172,))
+$(eval $(call txtb_test,abort,abort,173,))
+$(eval $(call txtb_test,pre-en,pre_en,174,))
+$(eval $(call txtb_test,verify-fail,verify_fail,175,))
+$(eval $(call txtb_test,link,link,176,))
+$(eval $(call txtb_test,mt1,break_rule,181,+add_frag=0))
+$(eval $(call txtb_test,mt2,mt2,182,))
+$(eval $(call txtb_test,mt3,mt3,183,))
+$(eval $(call txtb_test,mt4,mt4,184,))
+$(eval $(call txtb_test,mt5,mt5,185,))
+$(eval $(call txtb_test,mt6,mt6,186,))
+$(eval $(call txtb_test,mt7,mt7,187,))
+
+# Known issues, each a test that stays in and fails until the design is fixed:
+#   test-tx-link: a data word is still chosen in the first step in which
+#   link_up is low, and the error end comes one step later.
+KNOWN_FAIL += test-tx-link
 
 # The same testbench in Verilator, for line and branch coverage
 TXTB_VERILATOR_FLAGS ?=
@@ -33,7 +71,7 @@ TXTB_VERILATOR_DIR := $(TXTB_BUILD)/verilator
 
 .PHONY: txtb-verilator
 txtb-verilator: $(TXTB_DPI) $(TXTB_SOURCES)
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module mms_txtb -f $(TXTB_FILELIST) $(TXTB_VERILATOR_FLAGS) \
 	  -LDFLAGS "$(CURDIR)/$(TXTB_DPI) -Wl,-rpath,$(CURDIR)/$(TXTB_BUILD) -lz" \
 	  --Mdir $(TXTB_VERILATOR_DIR) -o mms_txtb

@@ -1,4 +1,5 @@
 // Transaction-level reference model and scoreboard of the transmit block
+`timescale 1ns / 1ps
 package mms_txtb_model_pkg;
   import mms_txtb_pkg::*;
 
@@ -54,6 +55,7 @@ package mms_txtb_model_pkg;
     bit [7:0] gates_prev;
     int state_op[256];
     bit hold_known;
+    bit gate_used;
     bit hold_unknown_ring[RING];
     longint link_fall_cycles[$];
     longint link_rise_cycles[$];
@@ -98,6 +100,8 @@ package mms_txtb_model_pkg;
 
     // Figures
     int exp_delay_max = -1;
+    int exp_delay_max_any = -1;
+    longint gate_off_edge = -100;
     int exp_delay_count;
     int exp_delay_excluded;
     int exp_delay_bound_seen = 0;
@@ -225,7 +229,7 @@ package mms_txtb_model_pkg;
       regs_ring[i] = regs_now;
       gates_ring[i] = gates;
       hold_ring[i] = hold_now;
-      hold_unknown_ring[i] = regs_now.gate_en && !hold_known;
+      hold_unknown_ring[i] = (regs_now.gate_en && !hold_known) || cycle <= gate_off_edge + 3;
       link_ring[i] = link;
       step_ring[i] = step;
       reset_ring[i] = reset;
@@ -249,7 +253,12 @@ package mms_txtb_model_pkg;
           regs_now.start_exp = data[4:0];
           regs_now.start_pre = data[12:8];
         end
-        R_GATE_CTRL: regs_now.gate_en = data[0];
+        R_GATE_CTRL: begin
+          // hold falls between w + 1 and w + 3 when the gate goes off
+          if (regs_now.gate_en && !data[0]) gate_off_edge = cycle;
+          if (data[0]) gate_used = 1;
+          regs_now.gate_en = data[0];
+        end
         R_CMD: if (data[0]) clear_at(cycle);
         default: ;
       endcase
@@ -301,6 +310,7 @@ package mms_txtb_model_pkg;
       p.data = data;
       p.end_kind = end_kind;
       p.frag_no = fragments;
+      p.frame_no = epoch_real;
       reassembled_q.push_back(p);
     endfunction
 
@@ -366,7 +376,9 @@ package mms_txtb_model_pkg;
       frag_active = 0;
       active_frame = null;
       exp_last_word = -1;
-      reassembled_q.delete();
+      // the monitor runs ahead of the model, so only closes from before the reset go
+      while (reassembled_q.size() != 0 && reassembled_q[0].frame_no < epoch)
+      void'(reassembled_q.pop_front());
       foreach (counters[k]) counters[k] = 0;
       foreach (counter_slack[k]) counter_slack[k] = 0;
       vstat = VSTAT_INITIAL;
@@ -511,22 +523,56 @@ package mms_txtb_model_pkg;
       end
     endfunction
 
+    // Edge that completed the start rule of the next express frame, -1 if none yet
+    function longint exp_rule_edge(longint c);
+      txtb_frame f = head(EXP);
+      regs_t r = regs_at(c);
+      int closing;
+      int beat;
+      if (f == null || f.started) return -1;
+      closing = (f.lerr_beat >= 0) ? f.lerr_beat : f.beats() - 1;
+      beat = (int'(r.start_exp) - 1 < closing) ? int'(r.start_exp) - 1 : closing;
+      return f.taken(beat);
+    endfunction
+
     // Boundary with an idle word: nothing may be ready
     function void on_idle(longint c);
       if (reset_release < 0 || c < reset_release + 1) return;
       boundary_ring[index(c)] = 1;
       drop_heads(c);
+      // a drop takes the boundary, and the next mPacket may start a step later
+      if (drop_cycle[EXP] == c || drop_cycle[PRE] == c) return;
       if (!tx_en_at(c) || !tx_en_at(c - 1)) return;
       if (exp_offered(c) == 1)
         fail($sformatf("idle chosen in cycle %0d while %s is offered", c, head(EXP).name()));
       if (hold_maybe(c)) return;
       if (respond_definite(c))
-        fail($sformatf("idle chosen in cycle %0d while a respond is requested", c));
+        fail($sformatf(
+             "idle chosen in cycle %0d while a respond is requested (pulse at edge %0d, next express rule met at edge %0d, offered %0d, head free %0d)",
+             c,
+             respond_req_edge,
+             exp_rule_edge(
+                 c
+             ),
+             exp_offered(
+                 c
+             ),
+             head_free(
+                 EXP, c
+             )
+             ));
       if (verify_definite(c))
         fail($sformatf("idle chosen in cycle %0d while a verify is requested", c));
       if (continuation_ready(c))
         fail($sformatf(
-             "idle chosen in cycle %0d while the continuation of %s is ready", c, open_pre.name()));
+             "idle chosen in cycle %0d while the continuation of %s is ready (beat %0d taken at edge %0d)",
+             c,
+             open_pre.name(),
+             open_pre.sent_octets / 4,
+             open_pre.taken(
+                 open_pre.sent_octets / 4
+             )
+             ));
       if (pre_offered(c) == 1)
         fail($sformatf("idle chosen in cycle %0d while %s is offered", c, head(PRE).name()));
     endfunction
@@ -597,6 +643,7 @@ package mms_txtb_model_pkg;
               fail($sformatf("%s while p_active is low", p.name()));
             if (!link_at(c)) fail($sformatf("%s while link_up is low", p.name()));
             f.started  = 1;
+            f.w0_taken = p.w0_taken_cycle;
             f.w0_cycle = c;
             open_pre   = f;
           end
@@ -671,6 +718,7 @@ package mms_txtb_model_pkg;
             return;
           end
           f.started  = 1;
+          f.w0_taken = p.w0_taken_cycle;
           f.w0_cycle = p.w0_decision();
           check_packet(f, p, 0, 0);
         end
@@ -925,6 +973,7 @@ package mms_txtb_model_pkg;
       if (period == 1) begin
         int delay = int'(p.w0_taken_cycle - e);
         if (add == 0 && delay > exp_delay_max) exp_delay_max = delay;
+        if (delay > exp_delay_max_any) exp_delay_max_any = delay;
         if (add > exp_delay_bound_seen) exp_delay_bound_seen = add;
       end
       exp_delay_count++;
