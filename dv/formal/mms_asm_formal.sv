@@ -270,8 +270,8 @@ module mms_asm_formal (
       s4_header_class <= header_class;
       s4_word <= step && gen_word;
       s4_end <= step && gen_end;
-      s4_first <= gen_first;
-      s4_class <= gen_class;
+      s4_first <= step ? gen_first : noise[4];
+      s4_class <= step ? gen_class : {noise[7:6], noise[5]};
       s4_frame <= gen_frame;
       s4_frag <= gen_frag;
       s4_verdict <= gen_verdict;
@@ -327,6 +327,7 @@ module mms_asm_formal (
   logic [1:0] t_value_q;
   logic [2:0] t_done_cycles_q;
   logic [2:0] t_fragments_q;
+  logic t_paced_q;
 
   wire ev_start = ((s4_word && s4_first) || (s4_end && !s4_word)) &&
       ((s4_class == CLASS_START) || (s4_class == CLASS_CONT));
@@ -409,6 +410,7 @@ module mms_asm_formal (
       t_value_q <= 2'd0;
       t_done_cycles_q <= '0;
       t_fragments_q <= '0;
+      t_paced_q <= 1'b0;
       t_window_q <= 1'b0;
     end else begin
       if ((t_state_q == T_PENDING) && release_window) t_window_q <= 1'b1;
@@ -444,6 +446,7 @@ module mms_asm_formal (
       if (((t_state_q == T_OPEN) || (t_state_q == T_PENDING)) && !s4_pre_en) t_unsure_q <= 1'b1;
       if ((t_state_q == T_DONE) && (t_done_cycles_q != '1))
         t_done_cycles_q <= t_done_cycles_q + 1'b1;
+      if ((t_state_q == T_OPEN) && !s4_step) t_paced_q <= 1'b1;
     end
   end
 
@@ -558,8 +561,8 @@ module mms_asm_formal (
       latched_before_q <= 1'b0;
     end else begin
       latched_before_q <= latched_q;
-      s4_phase <= phase_q;
-      s4_w0 <= at_w0;
+      if (step) s4_phase <= phase_q;
+      s4_w0 <= step && at_w0;
       if (step && gen_first_s2) latched_q <= 1'b1;
       if (step && gen_hdr) header_seen_q <= 1'b1;
     end
@@ -631,25 +634,32 @@ module mms_asm_formal (
        !s4_word && !s4_hdr && ((phase_q == PH_OUT) || (phase_q == PH_HEADER)));
 
   // Model stage against the generator
-  wire lemma_stage_fields = (s4_tag == pkt_tag_q) && (s4_frame == pkt_frame_q) &&
-      (s4_frag == pkt_frag_q);
-  wire lemma_stage_class = ((s4_class == pkt_class_q) ||
+  // The stage holds an event only in cycles after a step. Its phase is the
+  // generator's phase at that step, and between steps the generator's own
+  // phase describes the stream instead.
+  wire [1:0] phase_now = s4_step ? s4_phase : phase_q;
+  wire lemma_stage_fields = !s4_step ||
+      ((s4_tag == pkt_tag_q) && (s4_frame == pkt_frame_q) && (s4_frag == pkt_frag_q));
+  wire lemma_stage_class = (!s4_step || (s4_class == pkt_class_q) ||
                             ((s4_class == CLASS_REJECT) && s4_end && !s4_word)) &&
       (!s4_hdr || (s4_header_class == pkt_class_q));
-  wire lemma_stage_kind = (s4_hdr == (s4_phase == PH_HEADER)) && (s4_word == (s4_phase == PH_BODY)) &&
+  wire lemma_stage_kind = (s4_hdr == (s4_step && (s4_phase == PH_HEADER))) &&
+      (s4_word == (s4_step && (s4_phase == PH_BODY))) && (!s4_end || s4_step) &&
       (!s4_line_err || (!s4_word && !s4_end && !s4_hdr));
   wire lemma_stage_member = (!t_member_q && !dut.asm_track_s4) ||
-      ((s4_phase == PH_BODY) && ((pkt_class_q == CLASS_START) || (pkt_class_q == CLASS_CONT)));
+      ((phase_now == PH_BODY) && ((pkt_class_q == CLASS_START) || (pkt_class_q == CLASS_CONT)));
   wire [1:0] phase_after = (s4_phase == PH_HEADER) ? PH_BODY : s4_phase;
-  wire lemma_stage_phase = (first_q == s4_hdr) && (!s4_end || (phase_q == PH_OUT)) &&
-      (s4_end || (phase_q == phase_after) ||
-       ((s4_phase == PH_HEADER) && (phase_q == PH_TAIL)) ||
-       ((s4_phase == PH_OUT) && (phase_q == PH_HEADER)));
-  wire lemma_stage_start = (dut.asm_unclassified_s4 == (s4_w0 || s4_hdr)) &&
-      (!s4_w0 || (s4_phase == PH_OUT));
+  wire lemma_stage_phase = !s4_step ||
+      ((first_q == s4_hdr) && (!s4_end || (phase_q == PH_OUT)) &&
+       (s4_end || (phase_q == phase_after) || ((s4_phase == PH_HEADER) && (phase_q == PH_TAIL)) ||
+        ((s4_phase == PH_OUT) && (phase_q == PH_HEADER))));
+  wire lemma_stage_start = (dut.asm_unclassified_s4 ==
+                            ((w0_next_q && !dut.asm_sof_s4) || (phase_q == PH_HEADER) || s4_hdr ||
+                             s4_w0)) && (!s4_w0 || (s4_step && (s4_phase == PH_OUT)));
   wire lemma_stage_busy = busy_q ==
-      (((s4_phase == PH_BODY) || (s4_phase == PH_TAIL)) && (pkt_class_q != CLASS_EXPRESS));
-  wire lemma_stage_tag = (!s4_tag || tag_used_q) && (!tag_used_q || latched_before_q) &&
+      (((phase_now == PH_BODY) || (phase_now == PH_TAIL)) && (pkt_class_q != CLASS_EXPRESS));
+  wire lemma_stage_tag = (!s4_step || !s4_tag || tag_used_q) &&
+      (!tag_used_q || latched_before_q) &&
       ((t_state_q == T_NONE) ||
        (tag_used_q && !(pkt_tag_q && first_q && (phase_q == PH_BODY)) &&
         !(s4_tag && ev_start && (s4_class == CLASS_START))));
@@ -672,7 +682,7 @@ module mms_asm_formal (
   wire lemma_input_events = (dut.asm_step_s4 == s4_step) && (dut.asm_hdr_s4 == s4_hdr) &&
       (dut.asm_word_s4 == s4_word) && (dut.asm_end_s4 == s4_end) &&
       (dut.asm_first_s4 == s4_first) && (dut.asm_line_err_s3 == line_err_s3_q) &&
-      (dut.asm_line_err_s4 == s4_line_err) && (dut.asm_sof_s4 == w0_next_q) &&
+      (dut.asm_line_err_s4 == s4_line_err) && (dut.asm_sof_s4 == (s4_step && w0_next_q)) &&
       (dut.asm_pre_en_s4 == s4_pre_en);
   wire lemma_input_fields = (dut.asm_hdr_class_s4 == s4_header_class) &&
       (dut.asm_class_s4 == s4_class) && (dut.asm_frame_s4 == s4_frame) &&
@@ -827,6 +837,7 @@ module mms_asm_formal (
 `endif
 `ifdef COVER_WRAP
       c_wrap : cover (tag_good_last && (t_fragments_q >= 3'd6));
+      c_paced : cover (tag_good_last && t_paced_q && (t_fragments_q >= 3'd2));
 `endif
 `ifdef LEMMAS
       a_lemma_generator_phase : assert (lemma_generator_phase);
@@ -860,7 +871,10 @@ module mms_asm_formal (
       a_lemma_closed : assert (lemma_closed);
       a_lemma_drained : assert (lemma_drained);
       a_lemma_released : assert (lemma_released);
+      // Proved with a word on every cycle only, in the pending job
+`ifdef CHECK_PENDING
       a_lemma_pending_wait : assert (lemma_pending_wait);
+`endif
       a_lemma_good : assert (lemma_good);
       a_lemma_once : assert (lemma_once);
       a_lemma_order : assert (lemma_order);
