@@ -359,7 +359,7 @@ module mms_txregs (
           if (!rst_n) begin
             count_q <= {CNT_W{1'b0}};
           end else if (cnt_clear) begin
-            count_q <= {{(CNT_W - 1) {1'b0}}, cnt_event_q[gi]};
+            count_q <= {CNT_W{1'b0}};
           end else if (cnt_event_q[gi]) begin
             count_q <= count_q + 1'b1;
           end

@@ -281,8 +281,8 @@ module mms_txregs_checker (
       !regs_commit && !regs_list_wr_en && !config_err_q);
 
   // Counters change only by an event or a clear, against a shadow of the next
-  // value. An event counts at the edge after its cycle, and a clear keeps the
-  // events that count at its edge.
+  // value. An event counts at the edge after its cycle, and a clear drops the
+  // events of the cycle before it, which came before the clear.
   logic hold_prev;
   logic [TX_CNT_NUM-1:0] event_prev;
 
@@ -323,7 +323,7 @@ module mms_txregs_checker (
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) next_q <= '0;
-        else if (cnt_clear) next_q <= CNT_W'(event_prev[i]);
+        else if (cnt_clear) next_q <= '0;
         else next_q <= count + CNT_W'(event_prev[i]);
       end
 
