@@ -17,6 +17,8 @@ $(eval $(call txgate_test,gate-close-events,gate_close_events,206,))
 $(eval $(call txgate_test,gate-limits,gate_limits,207,))
 $(eval $(call txgate_test,gate-commit-meet,gate_commit_meet,208,))
 $(eval $(call txgate_test,gate-disable,gate_disable,209,))
+$(eval $(call txgate_test,gate-hold-traffic,gate_hold_traffic,215,))
+$(eval $(call txgate_test,gate-jumps,gate_jumps,216,))
 $(eval $(call txgate_test,registers,registers,211,))
 $(eval $(call txgate_test,counter-clear,counter_clear,212,))
 $(eval $(call txgate_test,reset-traffic,reset_traffic,213,))
@@ -27,9 +29,9 @@ $(eval $(call txgate_test,reset-states,reset_states,214,))
 #   gate_states in cycle w + 4, one cycle after the latest the specification allows.
 #   test-tx-reset-traffic, test-tx-reset-states: gate_states is 0x00 while rst_n
 #   is low and up to cycle r + 4, where 0xFF is specified.
-#   test-tx-gate-events, test-tx-gate-epoch, test-tx-gate-commit-meet (and
+#   test-tx-gate-events, test-tx-gate-epoch, test-tx-gate-commit-meet, test-tx-gate-jumps (and
 #   test-tx-gate-disable): from these random start states s_pre_tready stays
 #   high from the fall of rst_n up to the first clock edge, and the buffer
 #   checker's a_tready_in_reset fails at that edge.
 KNOWN_FAIL += test-tx-gate-disable test-tx-reset-traffic test-tx-reset-states
-KNOWN_FAIL += test-tx-gate-events test-tx-gate-epoch test-tx-gate-commit-meet
+KNOWN_FAIL += test-tx-gate-events test-tx-gate-epoch test-tx-gate-commit-meet test-tx-gate-jumps

@@ -77,7 +77,8 @@ bit [15:0] gate_history[longint unsigned];
 
 function automatic bit [15:0] gate_pack();
   return {
-    7'd0,
+    6'd0,
+    !gate_model.exact(),
     gate_model.copy_busy,
     gate_model.oper_bank,
     gate_model.pending,
@@ -220,7 +221,8 @@ function automatic void gate_check_status_reads();
     if (c < GATE_STATUS_WINDOW || !gate_history.exists(c)) continue;
     expected = gate_history[c];
     for (longint unsigned k = c - GATE_STATUS_WINDOW; k <= c; k++)
-    if (!gate_history.exists(k) || gate_history[k][8:0] != expected[8:0]) steady = 0;
+    if (!gate_history.exists(k) || gate_history[k][8:0] != expected[8:0] || gate_history[k][10])
+      steady = 0;
     if (!steady) continue;
     checked++;
     differs = value[TX_STATUS_HOLD] != expected[0] || value[TX_STATUS_PENDING] != expected[7]
@@ -1206,6 +1208,73 @@ task automatic gate_test_reset_states();
              ));
 endtask
 
+// Random lists under preemptable and express traffic. The bench model is
+// told the op behind each gate_states value (op in states[7:6]), so that it
+// checks hold on the line against gate_states while this model checks
+// gate_states against ptp_time.
+task automatic gate_test_hold_traffic();
+  longint unsigned start;
+  for (int states = 0; states < 192; states++) set_state_op(8'(states), states >> 6);
+  gate_set_time(64'd1_000_000_000 * 64'd321 + gate_range(0, 999_000_000));
+  gate_write(TX_REG_CTRL, 32'h0000_0007 | 32'(gate_range(0, 1)) << 4);
+  gate_enable_settled(8'h15);
+  send_random(PRE, 120, 1, 1500);
+  send_random(EXP, 60, 1, 300);
+  u_exp_src.gap_percent = 60;
+  u_exp_src.gap_max = 300;
+  for (int round = 0; round < 4; round++) begin
+    int length = int'(gate_range(2, 6));
+    for (int i = 0; i < mms_txgate_model::DEPTH; i++)
+    gate_write_entry(i, 2'(gate_range(0, 2)), 8'(gate_rnd()) & 8'h3F, 32'(gate_range(200, 3_000)));
+    for (int i = 0; i < length; i++) begin
+      bit [1:0] op = gate_model.admin[i].op;
+      gate_write(TX_REG_LIST_BASE + 12'(8 * i), {22'd0, op, op, gate_model.admin[i].states[5:0]});
+    end
+    gate_write_config(gate_now() + gate_range(3_000, 10_000), 32'(gate_range(1_000, 9_000)),
+                      length);
+    gate_commit(start);
+    gate_wait_switch(start);
+    gate_wait(gate_range(4_000, 9_000));
+  end
+  gate_finish_model();
+  gate_event_latency();
+  wait_sent();
+endtask
+
+// ptp_time jumps: back, where the next event waits for its time again, and
+// forward, where the passed events catch up at one per 20 cycles or faster
+task automatic gate_test_jumps();
+  longint unsigned start;
+  gate_set_time(64'd1_000_000_000 * 64'd8_000 + gate_range(0, 999_000_000));
+  gate_enable_settled(8'h00);
+  for (int i = 0; i < 4; i++)
+    gate_write_entry(i, 2'(i % 3), 8'h10 * 8'(i + 1) + 8'(i), 32'(gate_range(300, 900)));
+  gate_write_config(gate_now() + 4_000, 5_000, 4);
+  gate_commit(start);
+  gate_wait_switch(start);
+  gate_wait(2_000);
+  for (int jump = 0; jump < 6; jump++) begin
+    bit forward = jump % 2;
+    longint unsigned applied_before = gate_model.applied.size();
+    longint unsigned passed;
+    if (forward) begin
+      longint unsigned distance = 64'(gate_range(3_000, 12_000));
+      gate_set_time(gate_now() + distance);
+      repeat (2) @(negedge clk);
+      passed = gate_model.queue.size() + gate_model.applied.size() - applied_before;
+      gate_model.loose_until = gate_edges + 3 + 20 * passed + 4;
+      $display("jump forward by %0d ns passes %0d events", distance, passed);
+    end else begin
+      longint unsigned distance = 64'(gate_range(100, 4_000));
+      gate_set_time(gate_now() - distance);
+      $display("jump back by %0d ns", distance);
+    end
+    gate_wait(gate_range(2_000, 4_000));
+  end
+  gate_finish_model();
+  gate_expect_counter(4, gate_model.hold_rises, "HOLD counts every rise of hold");
+endtask
+
 // Dispatch
 task automatic run_gate_test(input string name);
   void'($value$plusargs("seed=%d", gate_rng));
@@ -1219,6 +1288,8 @@ task automatic run_gate_test(input string name);
     "gate_limits": gate_test_limits();
     "gate_commit_meet": gate_test_commit_meet();
     "gate_disable": gate_test_disable();
+    "gate_jumps": gate_test_jumps();
+    "gate_hold_traffic": gate_test_hold_traffic();
     "registers": gate_test_registers();
     "counter_clear": gate_test_counter_clear();
     "reset_traffic": gate_test_reset();
@@ -1229,5 +1300,5 @@ task automatic run_gate_test(input string name);
   passed += gate_passed;
 
   // The bench model is not told of the lists here, so its counter and STATUS checks are skipped
-  if (name != "reset_traffic") end_test();
+  if (!(name inside {"reset_traffic", "gate_hold_traffic"})) end_test();
 endtask
