@@ -648,8 +648,8 @@ Decisions the models forced
 * A preempted frame waits for its continuation whatever happens to p_active,
   the transmit enable or hold. Only link_up falling abandons it.
 * A fragment that is being sent when link_up falls ends with the error tag
-  right away, and a frame waiting for its continuation is dropped at the next
-  boundary. In both cases the receiver closes it with PHY error or assembly
+  right away, and a frame waiting for its continuation is dropped in the same
+  step. In both cases the receiver closes it with PHY error or assembly
   error. The model allows no other close in error.
 * The receiver's resume timeout must be longer than the longest hold plus the
   express traffic during it. The transmitter has no bound of its own on a

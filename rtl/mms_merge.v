@@ -147,9 +147,7 @@ module mms_merge (
   reg merge_end_term;
   reg [1:0] merge_end_lane;
 
-  // Link loss seen since the last step, and a recent flush of the preemptable buffer
-  reg merge_link_up_q;
-  reg merge_link_fell;
+  // A recent flush of the preemptable buffer
   reg merge_pre_flush_q;
 
   // Next values
@@ -211,8 +209,9 @@ module mms_merge (
   wire head_len_err = use_pre ? pre_len_err : exp_len_err;
   wire head_class = use_pre;
 
-  wire link_lost = merge_link_fell || !merge_link_up_q;
-  wire abandon_fragment = fmt_fragment && link_lost;
+  wire link_lost = !link_up;
+  wire abandon_fragment = fmt_fragment && link_lost &&
+      (merge_state == ST_HDR1 || merge_state == ST_DATA);
   wire exp_ready = exp_offer && exp_valid && exp_first;
   // A new preemptable frame waits one cycle after a flush, because the
   // buffer's registered offer may still show the flushed frame then.
@@ -311,14 +310,6 @@ module mms_merge (
         if (merge_gap_left != {GAP_W{1'b0}}) begin
           gap_left_next = merge_gap_left - 1'b1;
         end else begin
-          // A preempted frame waiting for its continuation is dropped on link loss
-          if (merge_preempted && link_lost) begin
-            pre_flush         = 1'b1;
-            preempted_next    = 1'b0;
-            cnt_abandoned     = 1'b1;
-            cnt_pre_preempted = 1'b1;
-          end
-
           if (cfg_tx_en) begin
             if (exp_ready) begin
               if (exp_len_err) begin
@@ -330,19 +321,19 @@ module mms_merge (
                 fmt_next   = FMT_EXP;
                 smd_next   = C99_SMD_E;
               end
-            end else if (vfy_respond_req) begin
+            end else if (vfy_respond_req && !gcl_hold) begin
               kind_next     = CMD_HDR0;
               state_next    = ST_HDR1;
               fmt_next      = FMT_RESPOND;
               smd_next      = C99_SMD_R;
               respond_start = 1'b1;
-            end else if (vfy_verify_req) begin
+            end else if (vfy_verify_req && !gcl_hold) begin
               kind_next    = CMD_HDR0;
               state_next   = ST_HDR1;
               fmt_next     = FMT_VERIFY;
               smd_next     = C99_SMD_V;
               verify_start = 1'b1;
-            end else if (merge_preempted && !gcl_hold && !link_lost) begin
+            end else if (merge_preempted && pre_valid && !gcl_hold && !link_lost) begin
               kind_next       = CMD_HDR0;
               state_next      = ST_HDR1;
               fmt_next        = FMT_CONT;
@@ -529,6 +520,15 @@ module mms_merge (
       default: state_next = ST_IDLE;
     endcase
 
+    // A preempted frame that is not on the line is dropped on link loss in
+    // any step, also between its fragments and after its break word
+    if (merge_preempted && link_lost && !abandon_fragment) begin
+      pre_flush         = 1'b1;
+      preempted_next    = 1'b0;
+      cnt_abandoned     = 1'b1;
+      cnt_pre_preempted = 1'b1;
+    end
+
     // Trailer of a last data word
     if (last_next) begin
       end_kind_next = end_next;
@@ -620,17 +620,10 @@ module mms_merge (
     end
   end
 
-  // Link loss between steps is kept until the next step sees it
+  // Flush seen one cycle later
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      merge_link_up_q   <= 1'b0;
-      merge_link_fell   <= 1'b0;
-      merge_pre_flush_q <= 1'b0;
-    end else begin
-      merge_link_up_q   <= link_up;
-      merge_link_fell   <= !step && (merge_link_fell || !merge_link_up_q);
-      merge_pre_flush_q <= merge_pre_flush;
-    end
+    if (!rst_n) merge_pre_flush_q <= 1'b0;
+    else merge_pre_flush_q <= merge_pre_flush;
   end
 
   // Buffer and verify strobes, only in step cycles

@@ -310,11 +310,11 @@ module mms_merge_checker (
 
   a_verify_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      merge_verify_start |-> step && vfy_verify_req && !merge_respond_start);
+      merge_verify_start |-> step && vfy_verify_req && !gcl_hold && !merge_respond_start);
 
   a_respond_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      merge_respond_start |-> step && vfy_respond_req);
+      merge_respond_start |-> step && vfy_respond_req && !gcl_hold);
 
   // mPacket grammar
   a_idle_outside :
