@@ -192,8 +192,10 @@ module mms_txq_checker (
       rst_n
   ) |-> s_tready == (int'(level) < TXQ_DEPTH));
 
+  // Checked one edge on, because a synchronizer that starts low has no
+  // falling edge, and the flops then take the reset at the first clock edge
   a_tready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_tready);
+  assert property (@(posedge clk) !rst_n |=> !s_tready);
 
   // Merge's side
   a_pop_needs_head :
