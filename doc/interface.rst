@@ -572,8 +572,8 @@ ignored with ``pslverr``. Reserved bits read 0 and ignore writes.
    * - 0x000
      - ``ID``
      - RO
-     - 0x4D4D5201
-     - block identifier
+     - 0x4D4D5210
+     - block identifier: bits 31:16 are 0x4D4D, bits 15:8 0x52 for the receive block, bits 7:4 the major and bits 3:0 the minor version (1.0)
    * - 0x004
      - ``CTRL``
      - RW
@@ -1681,7 +1681,7 @@ count and flag of a refused commit.
      - ``ID``
      - RO
      - 0x4D4D5401
-     - block identifier
+     - block identifier, laid out as the receive block's, with 0x54 for the transmit block and version 0.1
    * - 0x004
      - ``CTRL``
      - RW

@@ -1214,12 +1214,12 @@
     bit error;
     bit [11:0] reg_addr[7] = '{A_ID, A_CTRL, A_MAX_LEN, A_TS_OFFSET, A_CONFIRM_WAIT,
                                 A_RESUME_TIMEOUT, A_STATUS};
-    bit [31:0] reg_reset[7] = '{32'h4D4D_5201, 32'h7, 1522, 0, 32'hFF_FFFF, 32'hFFFF, 0};
+    bit [31:0] reg_reset[7] = '{32'h4D4D_5210, 32'h7, 1522, 0, 32'hFF_FFFF, 32'hFFFF, 0};
     bit [31:0] reg_mask[7] = '{0, 32'h7, 32'h3FFF, 32'hFFFF_FFFF, 32'hFF_FFFF, 32'hFF_FFFF, 0};
     bit [11:0] unmapped[6] = '{12'h020, 12'h024, 12'h0FC, 12'h174, 12'h200, 12'hFFC};
 
     // reset values, typed from the specification and cross-checked against the header
-    check(mms_hdr_value("ID_VALUE") == 32'h4D4D_5201, "header ID value");
+    check(mms_hdr_value("ID_VALUE") == 32'h4D4D_5210, "header ID value");
     check(mms_hdr_value("CTRL_RESET") == 32'h7, "header CTRL reset");
     check(mms_hdr_value("MAX_LEN_RESET") == 1522, "header MAX_LEN reset");
     check(mms_hdr_value("CONFIRM_WAIT_RESET") == 32'hFF_FFFF, "header CONFIRM_WAIT reset");
@@ -1270,7 +1270,7 @@
     u_apb.access(1, A_ID, 32'h1234_5678, value, error);
     check(error, "write to ID gives pslverr");
     reg_read(A_ID, value);
-    check(value == 32'h4D4D_5201, "ID unchanged by a write");
+    check(value == 32'h4D4D_5210, "ID unchanged by a write");
     u_apb.access(1, A_CNT_BASE + 8, 32'h55, value, error);
     check(error, "write to a counter gives pslverr");
     u_apb.access(0, A_CMD, 0, value, error);
@@ -1363,7 +1363,7 @@
       @(posedge clk);  // edge r + 1
       measure_latency = 1;
       u_apb.access(0, A_ID, 0, value, error);
-      check(value == 32'h4D4D_5201 && !error, "APB read in the first cycle after reset");
+      check(value == 32'h4D4D_5210 && !error, "APB read in the first cycle after reset");
       check(u_apb.accesses > 0 && reset_release_edge != 0, "reset edge seen");
       wait_line_empty();
       repeat (60) @(posedge clk);

@@ -13,7 +13,7 @@ localparam [11:0] REG_RESUME_TIMEOUT = 12'h018;
 localparam [11:0] REG_STATUS = 12'h01C;
 localparam [11:0] REG_CNT_BASE = 12'h100;
 
-localparam [31:0] ID_VALUE = 32'h4D4D_5201;
+localparam [31:0] ID_VALUE = 32'h4D4D_5210;
 
 // CTRL fields
 localparam integer CTRL_RX_EN = 0;

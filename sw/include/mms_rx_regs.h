@@ -13,7 +13,7 @@
 #define MMS_RX_CNT_BASE           0x100u
 #define MMS_RX_CNT(i)             (MMS_RX_CNT_BASE + 4u * (unsigned)(i))
 
-#define MMS_RX_ID_VALUE           0x4D4D5201u
+#define MMS_RX_ID_VALUE           0x4D4D5210u
 
 /* CTRL */
 #define MMS_RX_CTRL_RX_EN         (1u << 0)

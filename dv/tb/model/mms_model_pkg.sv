@@ -74,7 +74,7 @@ package mms_model_pkg;
   localparam bit [11:0] A_RESUME_TIMEOUT = 12'h018;
   localparam bit [11:0] A_STATUS = 12'h01C;
   localparam bit [11:0] A_COUNTERS = 12'h100;
-  localparam int unsigned ID_VALUE = 32'h4D4D_5201;
+  localparam int unsigned ID_VALUE = 32'h4D4D_5210;
 
   // Streams
   localparam int S_EXP = 0;
