@@ -347,10 +347,12 @@ length with zlib's ``crc32``, for every data length from 0 to 70 and longer
 random ones, every terminate lane, FCS, mCRC and damaged trailers, preempted
 runs with other classes between fragments, short mPackets and back-to-back
 mPackets. ``test-asm`` drives mms_asm with a fragmenter that splits random
-frames at legal points and a scoreboard with its own copy of the assembly
-rules, plus directed cases for every row of the rule table and every review
-case. Its model was written together with the RTL, so each directed case also
-carries a hand-written expected status.
+frames at legal points, directed cases for every row of the rule table and
+every review case, and a scoreboard whose model was written from the assembly
+rules of the specification without reading the unit's RTL. It compares every
+frame, status and timestamp and the totals of the unit's counter events, and a
+seed fails when one of the rules it tracks is never exercised. Each directed
+case also carries a hand-written list of the closes it expects.
 
 Bound checkers
 ==============
@@ -364,9 +366,12 @@ assertion fails the test.
 Formal proofs
 =============
 
-``make formal`` runs seven SymbiYosys jobs on mms_asm, each property also
-written as a concurrent assertion in the bound checker. The harness and its
-input assumptions are described beside it (``dv/formal/README.rst``).
+``make formal`` runs eight SymbiYosys jobs on mms_asm, each property also
+written as a concurrent assertion in the bound checker. Every property is proved
+without a bound. The k-induction jobs share 35 strengthening lemmas, which are
+proved with them, and the packer's lemmas are also assertions of the packer's
+bound checker. The harness and its input assumptions are described beside it
+(``dv/formal/README.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -386,27 +391,33 @@ input assumptions are described beside it (``dv/formal/README.rst``).
      - unbounded
    * - order
      - every octet leaves in its position with its value, only after it entered
-     - smtbmc
-     - 22 cycles
+     - k-induction
+     - unbounded (induction depth 6)
    * - once
      - a good frame has exactly the octets its fragments brought
-     - smtbmc
-     - 22 cycles
+     - k-induction
+     - unbounded (induction depth 6)
    * - good
      - good status only after a final verdict with no forbidding event, within the length limits
-     - smtbmc
-     - 22 cycles
+     - k-induction
+     - unbounded (induction depth 6)
    * - drain
-     - a frame closed on the input side has its last beat at the port within 4 cycles
-     - smtbmc
-     - 22 cycles
+     - a frame closed on the input side has its last beat at the port within 3 cycles of the harness stage
+     - k-induction
+     - unbounded (induction depth 6)
    * - pending
      - a pending frame closes within the smaller wait plus the 16-word margin
+     - k-induction
+     - unbounded (induction depth 6), with a word on every cycle
+   * - wrap
+     - covers: a good six-fragment frame whose count wraps past 3, and a good frame with a paced word inside it
      - smtbmc
-     - 32 cycles
+     - reached at 28 and 15 cycles
 
-The bounded jobs did not converge with abc pdr in 300 s. A frame whose frag
-count wraps past 3 needs about 30 cycles, so it is checked in simulation only.
+The order, once, good and drain jobs leave the word strobe free, so every
+rate is included. The pending job holds for a word on every cycle only,
+because its wait lemma fails induction when words are paced, so at 1 to 5 Gb/s
+the pending wait is checked in simulation only.
 
 Coverage
 ========
@@ -435,7 +446,7 @@ reason on its line, and an illegal bin that is hit, fail it too.
      - 266 of 268 (99.3%)
    * - cover-point bins
      - every reachable bin
-     - 255 of 255, with 6 bins ignored
+     - 256 of 256, with 6 bins ignored
 
 The two branches not reached are the length saturation of an mPacket longer
 than 65,535 octets in mms_crc.
@@ -448,14 +459,16 @@ the RTL and runs the row's test against it. The rows are deliberate test bugs,
 drawn across the units with ``shuf`` from a fixed random source and committed
 before any run. The first draw had 30 rows. A later rename in mms_rxin,
 mms_asm and mms_asm_pack removed the lines of nine of them, which left the
-table, and a second draw added ten rows from the renamed RTL. Of the 31 rows,
-29 are killed (three of them by tests added for the purpose) and two are
-waived with their reasons (``dv/mutants/waivers.tsv``). Row 29 changes
+table, a second draw added ten rows from the renamed RTL, and a third drew six
+more unit by unit so that every unit has at least three. Of the 37 rows, 35
+are killed (row 54 by a case added for it to ``test-mutants-edges``) and two
+are waived with their reasons (``dv/mutants/waivers.tsv``). Row 29 changes
 ``prdata`` outside a read transfer, which neither APB3 nor the specification
 defines. Row 44 loads mms_crc's local-run flag for a short mPacket, which has no
 data word for the flag to steer. eqy proves every partition of that mutant but
 the local CRC state, which needs that invariant. A row whose line has moved is
 applied where its text now stands, if that text occurs exactly once.
+``dv/mutants/README.rst`` has the rows and results per unit.
 
 Protocol model
 ==============
