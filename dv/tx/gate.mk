@@ -24,14 +24,9 @@ $(eval $(call txgate_test,counter-clear,counter_clear,212,))
 $(eval $(call txgate_test,reset-traffic,reset_traffic,213,))
 $(eval $(call txgate_test,reset-states,reset_states,214,))
 
-# Known issues, each a test that stays in and fails until the design or a checker is fixed:
+# Known issues, each a test that stays in and fails until the design is fixed:
 #   test-tx-gate-disable: a GATE_CTRL write completing at edge w shows on
 #   gate_states in cycle w + 4, one cycle after the latest the specification allows.
 #   test-tx-reset-traffic, test-tx-reset-states: gate_states is 0x00 while rst_n
 #   is low and up to cycle r + 4, where 0xFF is specified.
-#   test-tx-gate-events, test-tx-gate-epoch, test-tx-gate-commit-meet, test-tx-gate-jumps (and
-#   test-tx-gate-disable): from these random start states s_pre_tready stays
-#   high from the fall of rst_n up to the first clock edge, and the buffer
-#   checker's a_tready_in_reset fails at that edge.
 KNOWN_FAIL += test-tx-gate-disable test-tx-reset-traffic test-tx-reset-states
-KNOWN_FAIL += test-tx-gate-events test-tx-gate-epoch test-tx-gate-commit-meet test-tx-gate-jumps

@@ -14,7 +14,3 @@ $(eval $(call txlb_test,10g,701,+period=1 +frames=150))
 $(eval $(call txlb_test,2g5,702,+period=4 +frames=60))
 $(eval $(call txlb_test,1g,703,+period=10))
 
-# Known issue: from this random start state a transmitter's s_pre_tready stays
-# high from the fall of rst_n up to the first clock edge, and the buffer
-# checker's a_tready_in_reset fails at that edge.
-KNOWN_FAIL += test-tx-loopback-10g
