@@ -234,3 +234,615 @@ mms_regs
 --------
 
 APB3 slave, configuration registers, status and the 29 counters.
+
+Halloysite-MMS transmit block: design notes
+###########################################
+
+mms_tx keeps the client's frames in two input buffers and builds the line from
+them one word per PHY step. A single controller, mms_merge, chooses every line
+word as a *line command* and does all the sequencing. The stages after it only
+add the CRC, merge the trailer and hold the word on the pins. The gate engine
+and the verify process sit beside the word path and reach it only through hold,
+p_active and the verify and respond requests. What is seen at the ports and
+registers is specified in the interface specification, transmit part.
+
+.. code-block:: text
+
+    s_exp --> mms_txq (express) -----+
+                                     |   heads, offers
+    s_pre --> mms_txq (preemptable) -+      ^
+                                     |      | pop, flush
+                                     v      |
+                               +-------------+  hold  +---------+
+                               | mms_merge   |<-------| mms_gcl |<-- ptp_time
+                               |  t1         |        +---------+--> gate_states
+                               |             |<-- p_active, requests -- mms_verify <-- link_up, vr_*_rcvd
+                               +-------------+
+                                     | line command
+                                     v
+                               +-------------+  command, trailer  +-------------+
+                               | mms_txcrc   |------------------->| mms_txenc   |--> xgmii_txd, xgmii_txc
+                               |  t2         |                    |  t3, t4     |
+                               +-------------+                    +-------------+
+                          t1 to t4 advance only when xgmii_tx_dv is high
+
+    APB3 <--> mms_txregs: configuration, admin gate list window, status, 15 counters
+
+.. list-table:: Units
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - unit
+     - stage
+     - job
+   * - mms_txq (two)
+     - before t1
+     - 32-beat input buffer with a registered head, the start rule, the length checks and the flush
+   * - mms_merge
+     - t1
+     - boundary choice, SMD and counts, break rule, padding, gap, error ends, link loss, counter events
+   * - mms_txcrc
+     - t2
+     - the local and the preemptable CRC-32 runs and the trailer of each mPacket
+   * - mms_txenc
+     - t3, t4
+     - XGMII word from each command, trailer merge, abort and error ends, output register
+   * - mms_verify
+     - beside t1
+     - verify status, wait timer, verify and respond requests, p_active
+   * - mms_gcl
+     - beside t1
+     - two gate list banks, commit and switch time, events, ``gate_states`` and hold
+   * - mms_txregs
+     - APB
+     - registers, refusals, counters
+
+Step pipeline
+=============
+
+A *step* is a cycle in which ``xgmii_tx_dv`` is high. The four word registers
+load only in steps, so at 5, 2.5 and 1 Gb/s the whole word path simply stands
+still between steps, and the PHY takes the word that t4 held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - stage
+     - register
+     - contents
+   * - t1
+     - ``merge_*_t1``
+     - the line command chosen in this step (kind, data, bytes, last, end kind, CRC run and restart)
+   * - t2
+     - ``txcrc_*_t2``
+     - the command once more, and the 32-bit trailer, loaded with the last data word and held through the end command
+   * - t3
+     - ``txenc_txd_t3``
+     - the XGMII word with its control bits
+   * - t4
+     - ``txenc_txd_t4``
+     - a copy of t3 on ``xgmii_txd`` and ``xgmii_txc``, so the pins come straight from flops with nothing in front but the step enable
+
+mms_merge decides in every step from the buffer heads and offers, the verify
+requests and p_active, hold, ``link_up`` and the configuration, all of them
+registers except ``link_up``. Its
+strobes to the rest of the block (``merge_*_pop``, ``merge_*_flush``, the verify
+and respond starts and the counter events) are gated with the step, so the
+buffers, the verify process and the counters see one event per word whatever
+the rate. The buffers, mms_verify, mms_gcl and mms_txregs run in every cycle.
+``link_up`` and hold are read in the step itself, so at a lower rate a change
+between two steps is seen at the next step.
+
+A word chosen in step s is in t1 after that step, in t4 after the third step
+that follows, and taken by the PHY at the fourth step after s. At 10 Gb/s this
+is four cycles. The figures below are read from the RTL and are at 10 Gb/s,
+where every cycle is a step.
+
+.. list-table:: Latencies at 10 Gb/s
+   :header-rows: 1
+   :widths: 42 14 44
+
+   * - from
+     - cycles
+     - made up of
+   * - client beat taken at edge e, to the head register and the offer flag
+     - 2
+     - RAM write at edge e, head and offer registers at edge e + 1
+   * - decision in cycle s, to the pins
+     - 4
+     - t1, t2, t3, t4
+   * - beat that completes the start rule, to express W0 on the pins (quiet line)
+     - 6
+     - the two rows above
+   * - ``ptp_time`` at an event in cycle t, to ``gate_states`` and hold
+     - 3
+     - time sample, registered compare, gate register
+   * - counted decision in cycle c, to the counter value
+     - 3
+     - merge event register, mms_txregs event register, counter
+   * - ``link_up``, ``vr_respond_rcvd`` or a ``CTRL`` bit, to p_active at mms_merge
+     - 1 or 2
+     - p_active register, after the ``CTRL`` register for a write
+
+Line commands
+=============
+
+mms_merge emits one command per step, and each command becomes one line
+word. The command carries everything the later stages need, so
+neither mms_txcrc nor mms_txenc keeps any state about the mPacket beyond the
+CRC runs, the trailer and the byte count of the last data word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - kind
+     - fields used
+     - line word
+   * - ``CMD_IDLE``
+     - none
+     - idle in every lane
+   * - ``CMD_HDR0``
+     - none
+     - W0, start and preamble
+   * - ``CMD_HDR1``
+     - data (the whole W1, formed by mms_merge)
+     - preamble and SMD, or SMD-C and frag count
+   * - ``CMD_DATA``
+     - data, bytes (1 to 4), last, end kind on the last word, CRC run (``crc_pre``), restart (``crc_init``)
+     - data, and on the last word 4 - k trailer octets behind its k data octets
+   * - ``CMD_END``
+     - end kind
+     - the rest of the trailer and the terminate, or the error word for ``END_ERROR``
+   * - ``CMD_TERM``
+     - none
+     - terminate in lane 0 after a full last data word
+
+The end kind is ``END_FCS``, ``END_MCRC``, ``END_ABORT`` or ``END_ERROR``. The
+first three come on the last data command and again on the end command.
+``END_ERROR`` has no last data command in front of it and stands alone, so an
+error end can follow W0, W1 or any full data word. A byte count below 4 only
+occurs on a last data word. Commands other than data words carry a byte count
+of 0, which is also the reset value of the t2 register.
+
+For example, an express frame of 61 octets is HDR0, HDR1, 16 data commands
+(the last with 1 byte and ``END_FCS``), one end command with the terminate in
+lane 1, and then two or three idle commands for the gap. A 60-octet frame is
+HDR0, HDR1, 15 data commands (the last full), an end command carrying the four
+FCS octets, a terminate command and two idles, which is the 21 words per
+minimum frame that give line rate.
+
+Units
+=====
+
+mms_txq
+-------
+
+Each buffer is a RAM of 32 entries behind mms_ram_1r1w and a head register in
+front of it. An entry is ``{len, first, last, abort, len_err, bytes, data}``
+(53 bits). A beat is written at the edge that takes it. The head register loads
+one edge later straight from the flop array, whose read is combinational, so
+mms_merge sees a registered first-word-fall-through head and can pop it in
+every step. A held head always prefetches its successor (read address
+``rd_ptr + head_valid``), so a pop never steers the read address. ``tready`` is
+a register, set at each edge from the level that remains after it.
+
+The start rule needs two facts: whether a whole frame is stored, and how many
+beats are. The level is the pointer difference. For the first, a second small
+RAM (the *ends RAM*, 32 x 6 bits) holds the position of every stored last
+entry, oldest first, so ``ends_stored`` is a pointer compare rather than a
+search. Every stored beat writes its position into the free slot after the
+newest end, and only a last entry moves the ends write pointer past it. That
+keeps the length checks off the write enable of the ends RAM. The slot is
+never in use when a beat is stored, because 32 stored ends mean a full buffer.
+A head that is a first entry is offered when an end is stored or the level
+reaches ``START_WORDS``. The offer flag is registered together with the head.
+It is evaluated on the level that remains after this edge's pop or flush but
+before its write, which is why a beat written at edge e counts from cycle
+e + 2.
+
+The length checks run on the write side, once per beat. We keep the number of
+octets still due in a register, loaded from ``tuser`` on a first beat, so the
+check of a beat compares ``tkeep`` with a pattern and tests the upper bits of
+the count for zero. There is no adder between the client pins and the error
+flag. A last beat must carry exactly the octets still due, and any other beat
+must be full with more than four due. A failing beat is stored as the frame's
+last entry with ``len_err`` set and the abort bit cleared, and the client's
+later beats of that frame are taken and dropped (``txq_drop_q``).
+
+A flush comes from mms_merge on an underrun and on link loss, and always
+removes the rest of the head frame in one edge.
+
+* When the frame's last entry is stored, the head jumps to the entry after it,
+  read through the ends RAM, and the next frame's head loads at the same edge.
+* When it is not stored, the client is still writing that frame. Everything
+  stored goes, and the client's beats are dropped from this edge on up to and
+  including its last beat. The beat taken at the flush edge itself is still
+  written and the pointers step over it, which keeps the late flush off the
+  RAM write enables.
+
+A flush that comes with the pop of the frame's last entry has nothing left to
+discard and is ignored. Flush and pop then both want the entry after the
+frame's last one, so the raw flush input can select the read address without
+waiting for the pop.
+
+mms_merge
+---------
+
+The sequencer has six states. A format register tells the kind of mPacket
+(express, whole preemptable, SMD-S fragment, continuation, verify, respond)
+and selects the buffer whose head the data words come from.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - state
+     - step
+   * - ``ST_IDLE``
+     - counts the gap down. Once it is over, this step is a boundary and may emit HDR0
+   * - ``ST_HDR1``
+     - emits W1 with the SMD chosen at the boundary, or an error end on link loss
+   * - ``ST_DATA``
+     - one data word per step from the head, padding, an error end, or the break
+   * - ``ST_VR``
+     - the 15 zero data words of a verify or respond mPacket, the last with ``END_MCRC``
+   * - ``ST_END``
+     - the end command
+   * - ``ST_TERM``
+     - the terminate command after a full last word
+
+At a boundary the order is an express frame, a respond, a verify, the
+continuation of a preempted frame and a new preemptable frame, as the
+specification lists them under Boundaries and priority. An express or
+preemptable frame whose first entry already has ``len_err`` is popped there
+without a line word. A continuation also needs its next beat in the head
+register, and hold bars the last four. The frame count advances at every SMD-S,
+and the frag count at every continuation. Without p_active, or with
+``link_up`` low, a new preemptable frame goes out with SMD-E and the local CRC
+run, and is never broken.
+
+**Break rule.** Two of the rule's three conditions need a 14-bit octet count
+and a word count. We keep both counts out of the step decision by computing
+the two conditions for the next word while the current one is decided, and
+keeping them in two flags:
+
+* ``merge_rest`` holds the octets of the frame from the current data word on.
+  It is loaded with the length at SMD-S, goes down by 4 with every preemptable
+  data word and is left alone by an express frame in between. With each word
+  we set ``merge_tail_ok`` to ``merge_rest >= 68``, which says that at least
+  60 octets follow the next word.
+* ``merge_min_left`` counts the words the fragment still needs, from
+  15 + 16 x ``ADD_FRAG`` at the fragment's start, and ``merge_min_ok`` is set
+  with the word before the first one that completes the minimum.
+
+The break itself is then an AND of registered bits: a breakable fragment
+(``merge_breakable``, p_active at its start), an express offer or hold, and the
+two flags. For ``ADD_FRAG`` = 0 and a frame of 130 octets, ``merge_min_ok`` is
+first set at data word 15 and ``merge_tail_ok`` last set at word 17, so the
+break can fall on word 15, 16 or 17, as in the example of the specification.
+The break word is always full, so a non-final fragment ends on a word boundary
+and its mCRC needs no shift. The rule counts the client's length and not the
+padded one, which gives the same answer because a frame below 60 octets is
+far too short to break.
+
+**Padding.** A frame shorter than 60 octets is flagged at its start and always
+has 15 data words. The lanes of the client's last beat beyond its
+``tkeep`` go out as zero, the words after it are zero words that need no beat,
+and word 15 is the last, full, with the FCS or abort end. The abort bit of the
+client's last beat is kept until then.
+
+**Gap and deficit.** The gap is counted in idle steps after the word with the
+terminate. A terminate in lane 0 (the terminate command) is always followed by
+two idle words. A terminate in lane p = 1 to 3 (the end command after a short
+last word, or an error end with p = 1) adds p to the 2-bit deficit idle count
+and takes three idle words instead of two when the count wraps. This is
+the Clause 46 rule of the specification's gap table with one 3-bit add.
+
+**Error ends.** A data step with no valid head is an underrun. The step sends
+the error end and flushes the buffer. A head entry with ``len_err`` is popped
+and sends the error end in the word it would have filled, and the buffer
+already drops the client's later beats. Either ends a continuation's frame too,
+so the preempted flag is cleared.
+
+**Link loss.** ``link_up`` is taken in the step itself. A fragment in
+``ST_HDR1`` or ``ST_DATA`` is abandoned with an error end in place of its next
+word, and its buffer is flushed, except when padding has already taken the
+frame's last beat. A preempted frame that is not on the line, between its
+fragments or after its break word, is flushed in any step and counted once.
+Express, SMD-E, verify and respond mPackets are not affected.
+
+**Hold.** Hold is read directly from the mms_gcl register, so it acts in the
+step in which it rises. It bars continuations and new preemptable frames at a
+boundary, counts as a break request inside a breakable fragment, and bars
+verify and respond. mms_verify already masks its requests with hold, and
+mms_merge checks it again at the boundary.
+
+**Verify and respond.** These mPackets are HDR0, HDR1 with SMD-V or SMD-R, 15
+zero data words on the local run (restarted at the first) and an mCRC end, so
+their last word is full and a terminate command follows. mms_merge pulses
+``merge_verify_start`` or ``merge_respond_start`` in the step that emits HDR0.
+
+**Counters.** Frame events are raised in the step of the frame's last data
+word or error end, continuations at their HDR0, and verify and respond at
+theirs. An abandoned frame counts in ``PRE_ABANDONED`` and in ``PRE_WHOLE`` or
+``PRE_PREEMPTED``. Every event is gated with the step and registered before it
+leaves mms_merge.
+
+**HOLD_ADVANCE and RELEASE_ADVANCE.** Both values are constants of the rules
+above and are formed in mms_merge from ``ADD_FRAG`` alone. The worst case
+after hold rises is a remainder of 119 + 64 x ``ADD_FRAG`` octets, which the
+break rule cannot split, whose W0 was chosen in the step before hold was seen.
+In the steps after that come W1 (step 0), 30 + 16 x ``ADD_FRAG`` data words
+(steps 1 to 30 + 16 x ``ADD_FRAG``, the last with 3 octets) and the end word
+with T1 to T3 (step 31 + 16 x ``ADD_FRAG``). That word is taken by the PHY
+four steps later, so ``HOLD_ADVANCE`` = 35 + 16 x ``ADD_FRAG``, the base 35
+being ``HOLD_ADVANCE_BASE``. Release waits for nothing on the line, because the
+line holds no preemptable octet, so a waiting mPacket is chosen in the first
+step in which hold is low and its W0 is taken four steps later, which gives
+``RELEASE_ADVANCE`` = 4.
+
+mms_txcrc
+---------
+
+mms_txcrc keeps two CRC-32 states in the zlib register form. The local run
+serves express frames, SMD-E frames from the preemptable stream, verify and
+respond mPackets, and restarts at each of them. The preemptable run restarts at
+the first data word of an SMD-S fragment and then runs on across every
+continuation of the frame, whatever comes in between, so each mCRC and the
+final FCS cover the frame from its first octet. The command's ``crc_pre`` bit
+picks the run and ``crc_init`` replaces its state with the initial value.
+
+The next-state logic is that of mms_crc in the receive block, from the same
+include file (``mms_crc_next.vh``), with one matrix per count of valid lanes.
+All four candidates are computed from the t1 word in parallel and the byte
+count picks one, so the byte count is not on the XOR trees. On the last data
+word the trailer is formed from the new state, complemented for the FCS and
+further XORed with 0xFFFF0000 for the mCRC, and loaded into a trailer register
+that holds through the end command. An abort sends the FCS, and the encoder
+replaces its last octet.
+
+mms_txenc
+---------
+
+mms_txenc turns each t2 command into one word in t3. W0, the terminate word
+and the error word (0xFE, 0xFD, then idles) are constants, W1 is the command's
+data, and a data word passes through. A last data word of k octets is followed
+by the first 4 - k trailer octets. The end command sends the remaining k octets
+with the terminate behind them, in lane k, and for k = 4 all four trailer
+octets with the terminate in the following terminate command. The encoder keeps
+k from the last data word in ``txenc_tail_bytes`` for the end word. For an
+abort, the last trailer octet, which is always in the end word, is replaced by
+the error character with its control bit set.
+
+mms_verify
+----------
+
+The verify status register follows the states of the specification (disabled,
+initial, verifying, succeeded, failed). Disabled and initial take priority, so
+clearing ``PRE_EN``, setting ``VERIFY_DIS`` or losing the link restarts the
+process and drops the request, the wait and the verify count. Initial moves to
+verifying, with the link up, and raises the verify request in the next cycle.
+A respond pulse in verifying makes it succeeded at any point, even before the
+first verify has gone out.
+
+The wait is a 26-bit down counter loaded with ``VERIFY_TIME`` at the verify
+start and counting on its own run flag. The expiry test looks at the run flag
+and the upper 25 bits only, so a time of 0 and of 1 both expire in the first
+cycle after the start, and the status decode never waits for the counter's
+borrow chain. At an expiry the 8-bit count of verifies sent is compared with
+``VERIFY_LIMIT``, which either raises the request again or ends in failed.
+
+The respond request is one flag. Every ``vr_verify_rcvd`` pulse taken with
+``PRE_EN`` and ``link_up`` sets it, and only a respond start clears it, so
+pulses that arrive while it is set merge into one respond, and a pulse in the
+start step itself sets it again. Both requests leave the unit masked with hold.
+p_active is a register fed from the next status, so a cause sampled at edge n
+reaches mms_merge in cycle n + 1, well inside the three cycles that the
+specification allows.
+
+mms_gcl
+-------
+
+The gate engine runs the operating list against ``ptp_time`` and keeps the
+admin list for software. It is built so that every time compare is made
+against values already computed and settled, and every addition takes two
+pipelined stages (mms_gcl_time_add, which forms the nanosecond sum first and
+then wraps it at 10^9 into the seconds).
+
+**Banks.** The two lists are two banks of 32 x 42 bits, ``{op, states,
+interval}``, each behind mms_ram_1r1w. ``gcl_oper_bank`` selects the operating
+bank, and the other is the admin bank. The operating bank's read port belongs
+to the engine, which fetches the entry after the current one, and to the
+copy-back in the cycles the engine leaves free. The admin bank's read port
+serves, in order of priority, a list write, a commit (entry 0) and the APB
+read of the list window.
+
+**Read-modify-write.** The list window has two 32-bit words per entry, and the
+RAM has no write mask. mms_txregs registers an accepted list write and presents
+it one cycle after the APB access. In that cycle the admin read port is pointed
+at the written entry, the other word is merged in, and the whole entry is
+written at the next edge. No APB read can need the port in that cycle, because
+the next transfer is then in its setup phase.
+
+**Commit.** A commit freezes the admin cycle time and length, reads entry 0
+and starts mms_gcl_start_time. That unit adds the 2,000 ns margin to the time
+sampled at the commit and compares the base with it. A base that lies ahead is
+the switch time. Otherwise the elapsed time from the base is formed in
+nanoseconds by a shift-add multiply of its seconds by 10^9, two bits per cycle,
+and divided by the cycle time with a one-bit shift-subtract over 62 bits, which
+leaves the remainder. The switch time is then the margin point plus the cycle
+time minus the remainder. A last add gives the end of entry 0 from the switch
+time. There is no divide operator, and the unit's own header counts 91 cycles
+for a commit, or 9 when the base lies ahead.
+
+**Candidate events.** The engine keeps three candidates, each with the
+time at which it falls:
+
+* the end of the current entry, that is the start of the next one, while there
+  is a next entry in the list;
+* the next cycle start, followed by the end of its entry 0, from two adds on
+  one adder;
+* with a commit pending, the switch time with the end of its entry 0.
+
+The compares of ``ptp_time`` (the first time sample) against each candidate,
+and of the candidates against each other, are registered. A candidate counts
+only once it is *settled*, that is, when it was not written at the edge that
+loaded its compare. A candidate fires when it is reached and is earlier than
+every settled candidate that would end its list cycle or its list. So an entry
+cut short by the cycle end, or a switch just after an old event, fires in time
+order, at most one event per cycle. When an entry fires, the next entry is
+fetched and its end computed. A cycle start or switch loads entry 0's end,
+which was computed ahead, and restarts the cycle adder.
+
+**Event latency.** ``ptp_time`` reaching an event in cycle t is in the first
+time sample in cycle t + 1, its compare is registered at edge t + 1, the event
+fires in cycle t + 2 and ``gate_states`` and hold are registered at edge t + 2,
+so they change in cycle t + 3 (``GCL_EVENT_LATENCY``). A new candidate is
+settled five cycles after the event that started it. The 64 ns minimum for
+intervals and cycle times (20 cycles) keeps every candidate being computed
+well ahead of its time.
+
+**Copy-back.** The switch toggles ``gcl_oper_bank``, loads the ``OPER_*``
+values and starts the copy of all 32 entries of the new operating bank into
+the new admin bank, one entry in each cycle without an engine fetch.
+``gcl_copy_busy`` makes mms_txregs refuse admin writes, list reads and commits
+until it falls.
+
+**Time jumps.** Each time sample is compared with the one before it. A step of
+at most 12 ns forward, also across a second, is normal time. Because every
+candidate being computed lies at least 64 ns after the event that started it,
+such a step can never reach an unsettled one. Any other step is a jump. After
+a jump the engine fires only while every candidate is settled, and keeps doing
+so until it has caught up and nothing is due. A jump back leaves every
+candidate in the future, so the engine waits. A jump forward fires the passed
+events one after another in time order.
+
+**Disable.** The enable and ``ADMIN_GATE_STATES`` pass through the same two
+sample stages as the time before they reach the gate register. While disabled,
+the engine stops, a pending commit is dropped, ``gate_states`` is
+``ADMIN_GATE_STATES`` and hold is low.
+
+mms_txregs
+----------
+
+APB3 holds address, direction and write data from the setup phase through the
+access, so we register them in every cycle, without reset, and decode the
+access phase from those registers. Only ``psel`` and ``penable`` come from the
+pins in the access phase. ``pslverr`` comes from the decode, from limit checks
+on the written value (interval, cycle time, base nanoseconds, list length,
+``START_WORDS`` and the op field), and from the gate engine's state while a
+commit is pending or the copy is busy. A refused write changes nothing, but a
+refused commit sets ``CONFIG_ERR`` and counts.
+
+Accepted commits and list writes leave the unit as registered one-cycle
+pulses, so mms_gcl sees them one cycle after the access.
+
+The 15 counters are 32 bits each. Their events arrive late in the cycle from
+mms_merge and from the APB decode, so mms_txregs registers them once more and
+the increment has the whole period. The counter clear is decoded from the pins
+in the setup phase and registered, so no access-phase pin reaches the clear
+select of the 480 counter bits. A clear zeroes every counter at the edge that
+completes the write, dropping the registered events of the cycle before it,
+and the events of the clear cycle itself count one edge later. A refused
+commit in the same write cancels the clear.
+
+Reset
+=====
+
+``rst_n`` is synchronized by mms_reset_sync (two stages) and the synchronized
+reset goes to every unit. The logic leaves reset after edge r + 1, where edge r
+is the first one that samples ``rst_n`` high. ``tready`` of both buffers is a
+register that is reset low and set from the level at edge r + 2, so the first
+beat is taken at edge r + 3, and no beat can be taken while the logic behind
+the slave is in reset. ``pready`` is the synchronized reset itself and every
+APB access is qualified with it, so the first access to complete has its
+access phase sampled at edge r + 2. The APB sample registers have no reset,
+which is safe because an access always follows the setup cycle that loaded
+them, across a reset as well.
+
+Every control register is reset. The RAM arrays, the time and entry registers
+of the gate engine and the data registers of its adders and start-time unit are
+not, because a valid bit or a state guards each of them. The admin list is
+therefore undefined after reset. With the reset ``CTRL`` and ``link_up`` high,
+mms_verify goes from initial to verifying in the first cycle out of reset, so
+the first mPacket is a verify unless an express frame is offered by then.
+
+Storage
+=======
+
+Every RAM uses mms_ram_1r1w, which builds flops below 4,096 bits and stops
+elaboration at or above that size. All figures are from the parameters in the
+RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 14 14 14 26
+
+   * - array
+     - entries
+     - bits each
+     - bits
+     - instances
+   * - mms_txq entry RAM
+     - 32
+     - 53
+     - 1,696
+     - 2
+   * - mms_txq ends RAM
+     - 32
+     - 6
+     - 192
+     - 2
+   * - mms_gcl bank
+     - 32
+     - 42
+     - 1,344
+     - 2
+
+The largest array, the entry RAM, is at 41% of the limit. Its 14-bit length
+field is written with every entry, although mms_merge reads it only from a
+first entry. The counters (480 bits) are plain registers.
+
+Timing
+======
+
+The clock is 3.2 ns at the ASAP7 slow corner, and the constraints give the
+neighbouring blocks 30% of the period on every port, so a path from an input
+has about 2.2 ns. The slacks below are from one run of ``make synth`` with
+``SYN_TOP=mms_tx``, which met timing with a worst setup slack of 72.4 ps, and
+19.0 ps in its estimate with wires, clock tree and port buffers. A path that
+is not among the 40 worst endpoints that the run lists had at least 157.3 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - path
+     - what was done
+     - slack
+   * - client ``tkeep``, ``tlast`` and ``tuser`` to the length-error bit in the entry RAM write data
+     - the octets still due are kept in a register, so the check is a pattern compare and a zero test with no adder. The result still fans out to the write data of all 32 entries
+     - 72.4 ps, the worst path of the block
+   * - ``link_up`` through the mms_merge decision, pop and flush to the buffer read address and head register
+     - a held head prefetches its successor, so only the raw flush selects the read address. ``link_up`` is taken in the step without a register, as the specification requires
+     - 156.6 ps
+   * - client ``tvalid`` to ``tready`` and the pointers
+     - the ends RAM is written on every stored beat, and the flush beat is written and skipped, so neither the length checks nor a flush reaches a write enable
+     - 157.3 ps or more
+   * - mms_merge decision to t1
+     - the break conditions are flags computed one word ahead, so the decision compares no counts
+     - 157.3 ps or more
+   * - t1 command through the CRC XOR trees to the runs and the trailer
+     - four candidates in parallel and a select by byte count, from a registered command
+     - 157.3 ps or more
+   * - gate engine compares and adds on 64-bit times
+     - the compares are registered and used only once settled, the adds take two stages, and the commit's elapsed time and remainder are computed bit-serially
+     - 136.4 ps, the seconds difference in the start-time unit
+   * - APB access phase to ``pslverr``, ``prdata`` and the counters
+     - decode from registers loaded in the setup phase, the counter clear decoded in the setup phase, counter events registered
+     - 157.3 ps or more
+   * - verify wait to the status
+     - the counter runs on its own run flag and the expiry test skips its lowest bit
+     - 157.3 ps or more
