@@ -29,6 +29,7 @@ module mms_txtb_monitor (
   int mpackets;
   int unknown_words;
   int verify_headers;
+  longint last_reset_cycle = -1;
   kind_e start_kind[$];
   longint start_taken[$];
 
@@ -277,6 +278,7 @@ module mms_txtb_monitor (
           fail($sformatf("line not idle in reset: 0x%09x", {xgmii_txc, xgmii_txd}));
         reset_state();
       end
+      last_reset_cycle = cycle;
       if (xgmii_tx_dv === 1'b1) begin
         step_cycle[step_index%STEP_RING] = cycle;
         step_index++;
@@ -312,7 +314,8 @@ module mms_txtb_monitor (
           packet.taken_step.push_back(step_index);
           packet.w0_taken_cycle = cycle;
         end else if (word == IDLE_WORD) begin
-          if (step_index >= boundary_step) model.line_idle(decision);
+          // a word chosen before a reset never reaches the line
+          if (step_index >= boundary_step && decision > last_reset_cycle) model.line_idle(decision);
         end else begin
           fail($sformatf("word 0x%09x outside an mPacket", word));
         end

@@ -58,6 +58,15 @@ task automatic test_smoke();
   send_random(PRE, 4, 1, 1518);
 endtask
 
+// Verification restarted with a short wait, so that a lost respond is retried
+task automatic random_setup();
+  set_ctrl(CTRL_TX_EN);
+  reg_write(R_VERIFY_TIME, 6000);
+  reg_write(R_VERIFY_LIMIT, 20);
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN | (32'(rnd_range(0, 3)) << 4));
+  set_start_words(rnd_range(1, 6), rnd_range(4, 20));
+endtask
+
 // Random frames on both classes with gaps between and inside frames, and
 // resets under traffic with +resets=N
 task automatic test_random();
@@ -70,10 +79,7 @@ task automatic test_random();
   partner_verify_mean = 3000;
   partner_delay_max = 2000;
   partner_respond_percent = 90;
-  reg_write(R_VERIFY_TIME, 6000);
-  reg_write(R_VERIFY_LIMIT, 20);
-  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN | (32'(rnd_range(0, 3)) << 4));
-  set_start_words(rnd_range(1, 6), rnd_range(4, 20));
+  random_setup();
   u_exp_src.gap_percent = 60;
   u_exp_src.gap_max = 600;
   u_pre_src.gap_percent = 30;
@@ -82,6 +88,7 @@ task automatic test_random();
   u_exp_src.inside_max = 2;
   u_pre_src.inside_percent = 2;
   u_pre_src.inside_max = 2;
+  if ($test$plusargs("hold")) random_schedule();
   for (int i = 0; i < frames; i++) begin
     if (chance(35)) send(new_frame(EXP, random_length(1, 1518)));
     else send(new_frame(PRE, random_length(1, 1518)));
@@ -90,12 +97,33 @@ task automatic test_random();
     if (resets > 0 && i % reset_every == reset_every - 1 && i < frames - 10) begin
       wait_cycles(rnd_range(0, 2000));
       apply_reset(rnd_range(1, 6));
-      reg_write(R_VERIFY_TIME, 6000);
-      reg_write(R_VERIFY_LIMIT, 20);
-      set_ctrl(CTRL_TX_EN | CTRL_PRE_EN | (32'(rnd_range(0, 3)) << 4));
-      set_start_words(rnd_range(1, 6), rnd_range(4, 20));
+      random_setup();
     end
   end
+  if ($test$plusargs("hold")) begin
+    wait_sent();
+    reg_write(R_GATE_CTRL, 32'h0000_FF00);
+  end
+  wait_sent();
+  check(model.breaks > 0, "random traffic broke no frame");
+endtask
+
+// A running gate list with hold, a gate change, release and another change
+task automatic random_schedule();
+  longint unsigned base;
+  int unsigned intervals[4];
+  int unsigned total = 0;
+  foreach (intervals[i]) begin
+    intervals[i] = rnd_range(200, 4000);
+    total += intervals[i];
+  end
+  list_entry(0, 1, 8'h01, intervals[0]);
+  list_entry(1, 0, 8'h02, intervals[1]);
+  list_entry(2, 2, 8'h04, intervals[2]);
+  list_entry(3, 0, 8'h08, intervals[3]);
+  @(negedge clk);
+  base = ptp_total_ns + 20_000;
+  list_commit(32'(base / 64'd1_000_000_000), 32'(base % 64'd1_000_000_000), total, 4);
 endtask
 
 // A frame with a client abort, a length error or a client pause
@@ -375,9 +403,37 @@ task automatic test_hold();
     if (release_delay > worst_release) worst_release = release_delay;
   end
   feeder_on = 0;
+  figure($sformatf("hold-to-last-preemptable-octet-random-a%0d", add), $sformatf(
+         "%0d steps", model.hold_octet_max), $sformatf("at most %0d", 35 + 16 * add),
+         model.hold_octet_max <= 35 + 16 * add && model.hold_checked_words > 0);
+
+  // Worst case: an unbreakable remainder whose W0 is chosen one cycle before hold rises
+  wait_sent();
+  for (int k = cycles + 2; k < cycles + 5; k++) begin
+    longint unsigned start = base + 64'(k) * 64'(hold_ns + window_ns + release_ns);
+    longint t_hold;
+    txtb_frame pre_frame = new_frame(PRE, 119 + 64 * add);
+    @(negedge clk);
+    t_hold = edge_of_time(start);
+    offer_at(pre_frame, t_hold + 3 - 1, 8);
+    check(pre_frame.not_before > cycle, "worst-case hold frame scheduled in time");
+    send(pre_frame);
+    wait_until(t_hold + 200);
+    wait_cycles(LAG + 40);
+    check(pre_frame.w0_cycle == t_hold + 2, $sformatf(
+          "worst-case hold frame chosen in cycle %0d, planned %0d", pre_frame.w0_cycle, t_hold + 2
+          ));
+  end
+  begin
+    bit [31:0] value;
+    reg_read(R_HOLD_ADVANCE, value);
+    check(value == 35 + 16 * add, $sformatf("HOLD_ADVANCE reads %0d", value));
+    reg_read(R_RELEASE_ADVANCE, value);
+    check(value == 4, $sformatf("RELEASE_ADVANCE reads %0d", value));
+  end
   wait_cycles(20);
   reg_write(R_GATE_CTRL, 32'h0000_FF00);
-  figure($sformatf("hold-to-last-preemptable-octet-a%0d", add), $sformatf(
+  figure($sformatf("hold-to-last-preemptable-octet-worst-case-a%0d", add), $sformatf(
          "%0d steps", model.hold_octet_max), $sformatf("at most %0d", 35 + 16 * add),
          model.hold_octet_max <= 35 + 16 * add && model.hold_checked_words > 0);
   figure($sformatf("express-at-window-start-a%0d", add), $sformatf(

@@ -91,6 +91,7 @@ package mms_txtb_model_pkg;
     bit verify_waiting;
     longint verify_expiry;
     bit respond_req;
+    bit respond_loose;
     longint respond_req_edge;
     bit p_active;
     longint pa_change_edge[$];
@@ -386,6 +387,7 @@ package mms_txtb_model_pkg;
       verify_count = 0;
       verify_waiting = 0;
       respond_req = 0;
+      respond_loose = 0;
       if (p_active) begin
         pa_change_edge.push_back(t);
         pa_change_value.push_back(0);
@@ -435,9 +437,13 @@ package mms_txtb_model_pkg;
           end else vstat = VSTAT_FAILED;
         end
       end
-      if (verify_pulse_ring[index(c)] && prior.ctrl[1] && link) begin
-        if (!respond_req) respond_req_edge = c;
-        respond_req = 1;
+      if (verify_pulse_ring[index(c)] && link) begin
+        // a pulse at the edge of a CTRL write that changes PRE_EN may see either value
+        if (prior.ctrl[1] != r.ctrl[1]) respond_loose = 1;
+        else if (prior.ctrl[1]) begin
+          if (!respond_req) respond_req_edge = c;
+          respond_req = 1;
+        end
       end
       new_pa = pre_en && link && (vstat == VSTAT_SUCCEEDED || verify_dis);
       if (new_pa != p_active) begin
@@ -506,20 +512,34 @@ package mms_txtb_model_pkg;
     endfunction
 
     // Frames dropped at their first beat go at the boundary where they would start
-    function void drop_heads(longint c);
+    // Frames dropped at their first beat go at the boundary where they would
+    // start: an express frame at any boundary with TX_EN, a preemptable one only
+    // at an idle boundary where nothing ahead of it is ready
+    function void drop_heads(longint c, bit idle);
       for (int cls = 0; cls < 2; cls++) begin
         txtb_frame f = head(cls);
-        if (f != null && f.dropped() && !f.started && head_free(
+        bit eligible;
+        if (f == null || !f.dropped() || f.started || !head_free(
                 cls, c
-            ) && rule_met(
+            ) || !rule_met(
                 f, c
-            ) && (cls == EXP || open_pre == null)) begin
-          count(cls == EXP ? C_EXP_LEN_ERR : C_PRE_LEN_ERR);
-          drop_cycle[cls] = c;
-          prev_frame[cls] = f;
-          if (cls == EXP) void'(exp_q.pop_front());
-          else void'(pre_q.pop_front());
-        end
+            ) || !tx_en_at(
+                c
+            ))
+          continue;
+        if (cls == EXP) eligible = 1;
+        else
+          eligible = idle && open_pre == null && !hold_maybe(
+              c
+          ) && exp_offered(
+              c
+          ) == 0 && !respond_req && !verify_req;
+        if (!eligible) continue;
+        count(cls == EXP ? C_EXP_LEN_ERR : C_PRE_LEN_ERR);
+        drop_cycle[cls] = c;
+        prev_frame[cls] = f;
+        if (cls == EXP) void'(exp_q.pop_front());
+        else void'(pre_q.pop_front());
       end
     endfunction
 
@@ -539,7 +559,7 @@ package mms_txtb_model_pkg;
     function void on_idle(longint c);
       if (reset_release < 0 || c < reset_release + 1) return;
       boundary_ring[index(c)] = 1;
-      drop_heads(c);
+      drop_heads(c, 1);
       // a drop takes the boundary, and the next mPacket may start a step later
       if (drop_cycle[EXP] == c || drop_cycle[PRE] == c) return;
       if (!tx_en_at(c) || !tx_en_at(c - 1)) return;
@@ -582,7 +602,7 @@ package mms_txtb_model_pkg;
       longint c = p.w0_decision();
       start_entry_t s;
       boundary_ring[index(c)] = 1;
-      drop_heads(c);
+      drop_heads(c, 0);
       if (!tx_en_at(c)) fail($sformatf("%s while TX_EN is 0", p.name()));
       if (p.kind != K_E && exp_offered(c) == 1)
         fail($sformatf("%s while %s is offered", p.name(), head(EXP).name()));
@@ -615,8 +635,10 @@ package mms_txtb_model_pkg;
         end
         K_R: begin
           respond_starts++;
-          if (!respond_definite(c)) fail($sformatf("%s with no respond requested", p.name()));
-          respond_req = 0;
+          if (!respond_definite(c) && !respond_loose)
+            fail($sformatf("%s with no respond requested", p.name()));
+          respond_req   = 0;
+          respond_loose = 0;
           count(C_RESPOND);
         end
         K_S, K_NONE, K_C: begin
@@ -704,6 +726,7 @@ package mms_txtb_model_pkg;
           end else if (content_matches(pf, p)) begin
             f = take_pre();
             f.whole_e = 1;
+            foreach (start_log[i]) if (start_log[i].cycle == p.w0_decision()) start_log[i].pre = 1;
             if (p_active_at(p.w0_decision()) == 1 && link_at(p.w0_decision()))
               fail($sformatf("%s sent with SMD-E while p_active is high", f.name()));
             if (hold_at(p.w0_decision())) fail($sformatf("%s starts while hold is high", f.name()));
