@@ -316,8 +316,9 @@ module mms_txregs (
 
   // Counter events, registered before they count. The pulses come late in
   // the cycle from merge and the APB pins, and one cycle of delay leaves the
-  // whole period to the increment. A clear keeps the registered events, and
-  // the events of the clear cycle count one edge later, so none is lost.
+  // whole period to the increment. A clear drops the registered events, which
+  // came before it, and the events of the clear's own cycle count one edge
+  // later.
   reg                   hold_prev_q;
   reg  [TX_CNT_NUM-1:0] cnt_event_q;
   wire [TX_CNT_NUM-1:0] cnt_event;
