@@ -22,8 +22,8 @@ endif
 
 include tools/tools.mk
 
-RTL_FILELIST := rtl/mms_rx.f
-RTL_TOP := mms_rx
+# Shipped blocks, each with its file list rtl/<top>.f
+RTL_TOPS := mms_rx mms_tx
 RESULTS := build/results
 TEST_TIMEOUT ?= 1500
 
@@ -41,19 +41,23 @@ CLEAN_DIRS := $(RESULTS) build/elab
 
 all: lint test elab
 
-# Lint of the shipped build
+# Lint of the shipped builds
 lint:
-	verilator --lint-only -Wall -f $(RTL_FILELIST) --top-module $(RTL_TOP)
-	slang -f $(RTL_FILELIST) --top $(RTL_TOP) -Wextra -Werror
+	@for top in $(RTL_TOPS); do \
+	  verilator --lint-only -Wall -f rtl/$$top.f --top-module $$top || exit 1; \
+	  slang -f rtl/$$top.f --top $$top -Wextra -Werror || exit 1; \
+	done
 
 # Synthesis lint: no latch, combinational loop, undriven or multiply driven net
 elab:
 	@mkdir -p build/elab
-	@if $(call syn_lint,$(RTL_FILELIST),$(RTL_TOP)) > build/elab/elab.log 2>&1; then \
-	  cat build/elab/elab.log; echo "elab: $(RTL_TOP) passed"; \
-	else \
-	  cat build/elab/elab.log; echo "elab: $(RTL_TOP) FAILED"; exit 1; \
-	fi
+	@status=0; for top in $(RTL_TOPS); do \
+	  if $(call syn_lint,rtl/$$top.f,$$top) > build/elab/$$top.log 2>&1; then \
+	    cat build/elab/$$top.log; echo "elab: $$top passed"; \
+	  else \
+	    cat build/elab/$$top.log; echo "elab: $$top FAILED"; status=1; \
+	  fi; \
+	done; exit $$status
 
 # Tests and their summary
 test:
