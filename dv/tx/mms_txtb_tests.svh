@@ -690,6 +690,32 @@ task automatic test_pre_en();
   send(new_frame(PRE, 400));
   wait_cycles(20);
   send(new_frame(EXP, 64));
+  wait_sent();
+
+  // Cleared and set again while the frame waits: the continuation is breakable
+  pre_frame = new_frame(PRE, 900);
+  exp_frame = new_frame(EXP, 64);
+  @(negedge clk);
+  offer = cycle + 30;
+  offer_at(pre_frame, offer, 8);
+  offer_at(exp_frame, offer + 8, 2);
+  pre_frame.pause_beat   = 15;
+  pre_frame.pause_cycles = 300;
+  send(pre_frame);
+  send(exp_frame);
+  wait_until(offer + 120);
+  set_ctrl(CTRL_TX_EN | CTRL_VERIFY_DIS);
+  wait_until(offer + 200);
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN | CTRL_VERIFY_DIS);
+  late_exp = new_frame(EXP, 64);
+  late_exp.not_before = offer + 480;
+  send(late_exp);
+  wait_sent();
+  wait_cycles(LAG + 40);
+  check(pre_frame.fragments == 2, $sformatf(
+        "continuation after PRE_EN set again broken for the express frame (%0d breaks)",
+        pre_frame.fragments
+        ));
 endtask
 
 // Verification that fails for want of a respond

@@ -65,7 +65,10 @@ $(eval $(call txtb_test,mt7,mt7,187,))
 # Known issues, each a test that stays in and fails until the design is fixed:
 #   test-tx-link: a data word is still chosen in the first step in which
 #   link_up is low, and the error end comes one step later.
-KNOWN_FAIL += test-tx-link
+#   test-tx-pre-en (and the part of test-tx-link between fragments): a
+#   continuation starts before its next beat was taken and ends at once with an
+#   underrun, where it should wait for that beat.
+KNOWN_FAIL += test-tx-link test-tx-pre-en
 #   These fail only on the input buffer's bound checker, whose a_tready_in_reset
 #   fires at edge 0 under the random start state: s_pre_tready (or s_exp_tready)
 #   starts at 1 and stays 1 after rst_n falls, up to the first clock edge.

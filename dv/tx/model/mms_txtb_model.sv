@@ -651,6 +651,23 @@ package mms_txtb_model_pkg;
             end
             if (f.abandoned) fail($sformatf("%s of an abandoned frame", p.name()));
             if (!link_at(c)) fail($sformatf("%s starts while link_up is low", p.name()));
+            if (p.kind == K_C) begin
+              int beat = f.sent_octets / 4;
+              if ((beat < f.used_beats() || beat == f.lerr_beat) && (f.taken(
+                      beat
+                  ) < 0 || f.taken(
+                      beat
+                  ) > c - 2))
+                fail($sformatf(
+                     "%s of %s before its next beat %0d was taken (edge %0d)",
+                     p.name(),
+                     f.name(),
+                     beat,
+                     f.taken(
+                         beat
+                     )
+                     ));
+            end
           end else begin
             if (open_pre != null) begin
               fail($sformatf("%s while %s waits for its continuation", p.name(), open_pre.name()));
@@ -663,6 +680,8 @@ package mms_txtb_model_pkg;
             end
             if (p.kind == K_S && p_active_at(c) == 0)
               fail($sformatf("%s while p_active is low", p.name()));
+            if (!rule_met(f, c) || !head_free(PRE, c))
+              fail($sformatf("%s for %s before it was offered", p.name(), f.name()));
             if (!link_at(c)) fail($sformatf("%s while link_up is low", p.name()));
             f.started  = 1;
             f.w0_taken = p.w0_taken_cycle;
@@ -722,10 +741,16 @@ package mms_txtb_model_pkg;
           end
           if (content_matches(ef, p)) begin
             f = take_exp();
+            if (!rule_met(f, p.w0_decision()) || !head_free(EXP, p.w0_decision()))
+              fail($sformatf(
+                   "%s started in cycle %0d before it was offered", f.name(), p.w0_decision()));
             express_figures(f, p);
           end else if (content_matches(pf, p)) begin
             f = take_pre();
             f.whole_e = 1;
+            if (!rule_met(f, p.w0_decision()) || !head_free(PRE, p.w0_decision()))
+              fail($sformatf(
+                   "%s started in cycle %0d before it was offered", f.name(), p.w0_decision()));
             foreach (start_log[i]) if (start_log[i].cycle == p.w0_decision()) start_log[i].pre = 1;
             if (p_active_at(p.w0_decision()) == 1 && link_at(p.w0_decision()))
               fail($sformatf("%s sent with SMD-E while p_active is high", f.name()));
