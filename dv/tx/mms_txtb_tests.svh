@@ -718,6 +718,33 @@ task automatic test_pre_en();
         ));
 endtask
 
+// TX_EN cleared inside a breakable fragment: it still breaks, and nothing starts until TX_EN is set
+task automatic test_tx_en();
+  txtb_frame pre_frame = new_frame(PRE, 800);
+  txtb_frame exp_frame = new_frame(EXP, 64);
+  longint offer;
+  longint enable_edge;
+  preempt_on();
+  set_start_words(2, 8);
+  @(negedge clk);
+  offer = cycle + 30;
+  offer_at(pre_frame, offer, 8);
+  offer_at(exp_frame, offer + 10, 2);
+  send(pre_frame);
+  send(exp_frame);
+  wait_until(offer + 2);
+  set_ctrl(CTRL_PRE_EN | CTRL_VERIFY_DIS);
+  wait_until(offer + 300);
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN | CTRL_VERIFY_DIS);
+  enable_edge = cycle;
+  wait_sent();
+  wait_cycles(LAG + 40);
+  check(pre_frame.broken, "the fragment broke with TX_EN cleared");
+  check(exp_frame.w0_cycle > enable_edge - 4, $sformatf(
+        "express frame chosen in cycle %0d, TX_EN set at about %0d", exp_frame.w0_cycle, enable_edge
+        ));
+endtask
+
 // Verification that fails for want of a respond
 task automatic test_verify_fail();
   partner_respond_percent = 0;
@@ -899,6 +926,14 @@ task automatic test_mt6();
         "%0d respond mPackets for pulses at the start and during the respond",
         model.respond_starts - respond_before
         ));
+  // the second pulse must have fallen in the decision step of the first respond
+  begin
+    longint second = verify_pulse_cycles[verify_pulse_cycles.size()-2];
+    bit found = 0;
+    foreach (model.start_log[i])
+    if (model.start_log[i].kind == K_R && model.start_log[i].cycle == second) found = 1;
+    check(found, $sformatf("no respond W0 chosen in cycle %0d of the second pulse", second));
+  end
 endtask
 
 // MT7: link_up falls and rises, then a respond arrives before the first new verify
@@ -940,6 +975,7 @@ task automatic run_test(input string name);
     "abort": test_abort();
     "pre_en": test_pre_en();
     "verify_fail": test_verify_fail();
+    "tx_en": test_tx_en();
     "link": test_link();
     "mt2": test_mt2();
     "mt3": test_mt3();
