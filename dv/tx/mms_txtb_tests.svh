@@ -302,12 +302,12 @@ task automatic test_express_delay();
   wait_cycles(LAG + 40);
   check(model.exp_delay_count > 50, $sformatf(
         "only %0d express waits measured", model.exp_delay_count));
-  figure($sformatf("express-delay-random-a%0d", add), $sformatf(
-         "%0d cycles over %0d frames", model.exp_delay_max_any, model.exp_delay_count), $sformatf(
-         "at most %0d", bound), model.exp_delay_max_any <= bound);
+  figure($sformatf("express-delay-random%s-a%0d", $test$plusargs("gaps") ? "-client-gaps" : "", add
+         ), $sformatf("%0d cycles over %0d frames", model.exp_delay_max_any, model.exp_delay_count),
+         $sformatf("at most %0d", bound), model.exp_delay_max_any <= bound);
+  // the directed worst case runs once, in the test without client gaps
+  if ($test$plusargs("gaps")) return;
   u_exp_src.gap_percent = 0;
-  u_exp_src.inside_percent = 0;
-  u_pre_src.inside_percent = 0;
   set_start_words(2, 8);
   worst = 0;
   for (int i = 0; i < 4; i++) begin
