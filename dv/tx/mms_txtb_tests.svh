@@ -745,6 +745,62 @@ task automatic test_tx_en();
         ));
 endtask
 
+// A frame broken often enough for its frag count to wrap past 3, and a length
+// error in data word 1 of a continuation
+task automatic test_fragments();
+  txtb_frame pre_frame = new_frame(PRE, 1500);
+  longint offer;
+  preempt_on();
+  set_start_words(2, 8);
+  @(negedge clk);
+  offer = cycle + 30;
+  offer_at(pre_frame, offer, 8);
+  send(pre_frame);
+  for (int i = 0; i < 7; i++) begin
+    txtb_frame exp_frame = new_frame(EXP, 64);
+    offer_at(exp_frame, offer + 10 + 45 * i, 2);
+    send(exp_frame);
+  end
+  wait_sent();
+  wait_cycles(LAG + 40);
+  check(pre_frame.fragments >= 5, $sformatf("%0d breaks, 5 or more planned", pre_frame.fragments));
+
+  pre_frame = new_frame(PRE, 700);
+  pre_frame.beat_keep[15] = 4'h3;
+  pre_frame.find_length_error();
+  begin
+    txtb_frame exp_frame = new_frame(EXP, 64);
+    @(negedge clk);
+    offer = cycle + 30;
+    offer_at(pre_frame, offer, 8);
+    offer_at(exp_frame, offer + 10, 2);
+    send(pre_frame);
+    send(exp_frame);
+    send(new_frame(PRE, 200));
+  end
+  wait_sent();
+  wait_cycles(LAG + 40);
+  check(
+      pre_frame.broken && pre_frame.sent_octets == 60, $sformatf(
+      "length error in the first word of the continuation (%0d octets sent)", pre_frame.sent_octets
+      ));
+endtask
+
+// Verify wait and limit of 0 count as 1
+task automatic test_verify_zero();
+  partner_respond_percent = 0;
+  set_ctrl(CTRL_TX_EN);
+  reg_write(R_VERIFY_TIME, 0);
+  reg_write(R_VERIFY_LIMIT, 0);
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN);
+  wait_cycles(400);
+  check(model.vstat == VSTAT_FAILED && model.verify_starts == 2, $sformatf(
+        "status %0d after %0d verify mPackets (one before the writes, one after)",
+        model.vstat,
+        model.verify_starts
+        ));
+endtask
+
 // Verification that fails for want of a respond
 task automatic test_verify_fail();
   partner_respond_percent = 0;
@@ -976,6 +1032,8 @@ task automatic run_test(input string name);
     "pre_en": test_pre_en();
     "verify_fail": test_verify_fail();
     "tx_en": test_tx_en();
+    "fragments": test_fragments();
+    "verify_zero": test_verify_zero();
     "link": test_link();
     "mt2": test_mt2();
     "mt3": test_mt3();
