@@ -279,10 +279,12 @@ module mms_txtb;
   endtask
 
   // Model inputs of every edge and the register writes that complete there
-  longint verify_pulse_cycles[$];
+  longint verify_pulse_cycles [$];
+  longint respond_pulse_cycles[$];
 
   always @(posedge clk) begin
     if (vr_verify_rcvd === 1'b1) verify_pulse_cycles.push_back(cycle);
+    if (vr_respond_rcvd === 1'b1) respond_pulse_cycles.push_back(cycle);
     if (model != null) begin
       model.sample(cycle, rst_n !== 1'b1, xgmii_tx_dv === 1'b1, link_up === 1'b1,
                    vr_respond_rcvd === 1'b1, vr_verify_rcvd === 1'b1, gate_states);

@@ -801,6 +801,46 @@ task automatic test_verify_zero();
         ));
 endtask
 
+// A respond request set before link_up fell and PRE_EN was cleared is still answered
+task automatic test_respond_kept();
+  set_ctrl(CTRL_PRE_EN | CTRL_VERIFY_DIS);
+  wait_cycles(10);
+  pulse_verify();
+  wait_cycles(10);
+  set_link(0);
+  wait_cycles(10);
+  set_ctrl(CTRL_VERIFY_DIS);
+  wait_cycles(10);
+  set_ctrl(CTRL_TX_EN | CTRL_VERIFY_DIS);
+  wait_cycles(LAG + 100);
+  check(model.respond_starts == 1, $sformatf("%0d respond mPackets", model.respond_starts));
+  set_link(1);
+  preempt_on();
+  send_random(PRE, 2, 200, 400);
+endtask
+
+// vr_respond_rcvd at the edge at which the verify wait expires: succeeded
+task automatic test_verify_expiry_edge();
+  int seen;
+  longint verify_cycle;
+  partner_respond_percent = 0;
+  set_ctrl(CTRL_TX_EN);
+  reg_write(R_VERIFY_TIME, 500);
+  reg_write(R_VERIFY_LIMIT, 1);
+  seen = u_monitor.verify_headers;
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN);
+  while (u_monitor.verify_headers == seen) @(posedge clk);
+  verify_cycle = u_monitor.start_taken[u_monitor.start_taken.size()-1] - 4;
+  wait_until(verify_cycle + 498);
+  @(negedge clk);
+  force_respond = 1;
+  wait_cycles(LAG + 600);
+  check(respond_pulse_cycles.size() != 0 && respond_pulse_cycles[$] == verify_cycle + 500,
+        "respond pulse sampled at the expiry edge");
+  check(model.vstat == VSTAT_SUCCEEDED, $sformatf(
+        "status %0d after a respond at the expiry edge", model.vstat));
+endtask
+
 // Verification that fails for want of a respond
 task automatic test_verify_fail();
   partner_respond_percent = 0;
@@ -1034,6 +1074,8 @@ task automatic run_test(input string name);
     "tx_en": test_tx_en();
     "fragments": test_fragments();
     "verify_zero": test_verify_zero();
+    "respond_kept": test_respond_kept();
+    "verify_expiry_edge": test_verify_expiry_edge();
     "link": test_link();
     "mt2": test_mt2();
     "mt3": test_mt3();

@@ -57,6 +57,8 @@ $(eval $(call txtb_test,link,link,176,))
 $(eval $(call txtb_test,tx-en,tx_en,177,))
 $(eval $(call txtb_test,fragments,fragments,178,))
 $(eval $(call txtb_test,verify-zero,verify_zero,179,))
+$(eval $(call txtb_test,respond-kept,respond_kept,190,))
+$(eval $(call txtb_test,verify-expiry-edge,verify_expiry_edge,191,))
 $(eval $(call txtb_test,mt1,break_rule,181,+add_frag=0))
 $(eval $(call txtb_test,mt2,mt2,182,))
 $(eval $(call txtb_test,mt3,mt3,183,))
@@ -78,7 +80,7 @@ KNOWN_FAIL += test-tx-link test-tx-pre-en
 KNOWN_FAIL += test-tx-random-5g test-tx-random-2g5 test-tx-random-1g test-tx-random-reset
 KNOWN_FAIL += test-tx-random-hold-10g test-tx-random-hold-2g5 test-tx-line-rate-5g
 KNOWN_FAIL += test-tx-line-rate-2g5 test-tx-line-rate-1g test-tx-verify-hold test-tx-mt2
-KNOWN_FAIL += test-tx-mt3 test-tx-mt4 test-tx-tx-en
+KNOWN_FAIL += test-tx-mt3 test-tx-mt4 test-tx-tx-en test-tx-verify-expiry-edge
 
 # The same testbench in Verilator, for line and branch coverage
 TXTB_VERILATOR_FLAGS ?=
