@@ -67,20 +67,11 @@ $(eval $(call txtb_test,mt5,mt5,185,))
 $(eval $(call txtb_test,mt6,mt6,186,))
 $(eval $(call txtb_test,mt7,mt7,187,))
 
-# Known issues, each a test that stays in and fails until the design is fixed:
-#   test-tx-link: a data word is still chosen in the first step in which
-#   link_up is low, and the error end comes one step later.
-#   test-tx-pre-en (and the part of test-tx-link between fragments): a
-#   continuation starts before its next beat was taken and ends at once with an
-#   underrun, where it should wait for that beat.
-KNOWN_FAIL += test-tx-link test-tx-pre-en
-#   These fail only on the input buffer's bound checker, whose a_tready_in_reset
-#   fires at edge 0 under the random start state: s_pre_tready (or s_exp_tready)
-#   starts at 1 and stays 1 after rst_n falls, up to the first clock edge.
-KNOWN_FAIL += test-tx-random-5g test-tx-random-2g5 test-tx-random-1g test-tx-random-reset
-KNOWN_FAIL += test-tx-random-hold-10g test-tx-random-hold-2g5 test-tx-line-rate-5g
-KNOWN_FAIL += test-tx-line-rate-2g5 test-tx-line-rate-1g test-tx-verify-hold test-tx-mt2
-KNOWN_FAIL += test-tx-mt3 test-tx-mt4 test-tx-tx-en test-tx-verify-expiry-edge
+# Known issue, a test that stays in and fails until the design is fixed:
+#   test-tx-random-reset: the gate engine's bound checker a_disabled_admin_states
+#   fires two cycles after a one-cycle reset under traffic, with the gate never
+#   enabled. The testbench's own checks pass.
+KNOWN_FAIL += test-tx-random-reset
 
 # The same testbench in Verilator, for line and branch coverage
 TXTB_VERILATOR_FLAGS ?=
