@@ -21,29 +21,21 @@ TIME_MARGIN = 60
 
 
 def read_table(path):
-    rows, columns = [], None
-    with open(path) as handle:
-        for text in handle.read().split("\n"):
-            if not text or text.startswith("#"):
-                continue
-            fields = text.split("\t")
-            if columns is None:
-                columns = fields
-            elif len(fields) != len(columns):
-                sys.exit("run: %s row %r has %d fields, expected %d" %
-                         (path, fields[0], len(fields), len(columns)))
-            else:
-                rows.append(dict(zip(columns, fields)))
-    return rows
+    """The table's lines, its columns and each row with its line index."""
+    lines = open(path).read().split("\n")
+    body = [(index, text.split("\t")) for index, text in enumerate(lines) if text and not text.startswith("#")]
+    columns = body[0][1] if body else []
+    for _, fields in body[1:]:
+        if len(fields) != len(columns):
+            sys.exit("run: %s row %r has %d fields, expected %d" % (path, fields[0], len(fields), len(columns)))
+    return lines, columns, [(index, dict(zip(columns, fields))) for index, fields in body[1:]]
 
 
 def read_pairs(path):
-    """Id and text of each row of a two-column file."""
     if not os.path.exists(path):
         return {}
-    with open(path) as handle:
-        return dict(text.partition("\t")[::2] for text in handle.read().split("\n")
-                    if text and not text.startswith("#"))
+    return dict(text.partition("\t")[::2] for text in open(path).read().split("\n")
+                if text and not text.startswith("#"))
 
 
 def make_tree(name):
@@ -51,37 +43,33 @@ def make_tree(name):
     tree = os.path.abspath(os.path.join(WORK, name))
     shutil.rmtree(tree, ignore_errors=True)
     os.makedirs(tree)
-    for entry in os.listdir("."):
-        if entry not in ("rtl", "build", ".git"):
-            os.symlink(os.path.abspath(entry), os.path.join(tree, entry))
+    for entry in set(os.listdir(".")) - {"rtl", "build", ".git"}:
+        os.symlink(os.path.abspath(entry), os.path.join(tree, entry))
     shutil.copytree("rtl", os.path.join(tree, "rtl"))
     return tree
 
 
 def make(tree, targets, log_path, limit=None):
     """Exit status of make in the tree, None on a time-out. Each runs outside the caller's jobs."""
-    env = {name: value for name, value in os.environ.items()
-           if name not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES")}
+    env = {name: value for name, value in os.environ.items() if name not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES")}
     with open(log_path, "w") as log:
         try:
-            return subprocess.run(["make", "--no-print-directory"] + targets, cwd=tree, env=env,
-                                  stdout=log, stderr=subprocess.STDOUT, timeout=limit,
-                                  start_new_session=True).returncode
+            return subprocess.run(["make", "--no-print-directory"] + targets, cwd=tree, env=env, stdout=log,
+                                  stderr=subprocess.STDOUT, timeout=limit, start_new_session=True).returncode
         except subprocess.TimeoutExpired:
             return None
 
 
 def elaborates(tree, options):
-    result = subprocess.run(["slang", "-f", options.filelist, "--top", options.top, "-q"], cwd=tree,
+    result = subprocess.run(["slang", "-f", "rtl/%s.f" % options.top, "--top", options.top, "-q"], cwd=tree,
                             capture_output=True, text=True)
     return result.returncode == 0, " ".join((result.stdout + result.stderr).split())[:160]
 
 
 def first_failure(log_path):
     """The first line that reports a failed check, skipping echoed commands."""
-    with open(log_path, errors="replace") as handle:
-        lines = [text for text in handle
-                 if not (" -f " in text or "+test=" in text or "make" in text)]
+    lines = [text for text in open(log_path, errors="replace")
+             if not (" -f " in text or "+test=" in text or "make" in text)]
     for pattern, flags in ((r"mismatch|FAIL|ERROR|watchdog", 0), (r"fail|error", re.IGNORECASE)):
         for text in lines:
             if re.search(pattern, text, flags):
@@ -91,8 +79,7 @@ def first_failure(log_path):
 
 def apply_fault(tree, row):
     path = os.path.join(tree, row["file"])
-    with open(path) as handle:
-        lines = handle.read().split("\n")
+    lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index] != row["old"]:
         # A line whose text stands exactly once elsewhere is the same line, moved
@@ -110,15 +97,12 @@ def equivalent(tree, row):
     """eqy proves the changed module equal to the original, with the row's match rules."""
     module = os.path.splitext(os.path.basename(row["file"]))[0]
     proof = os.path.join(tree, "equiv")
-    with open(os.path.join(EQUIV_DIR, row["id"] + ".match")) as handle:
-        match = handle.read().strip()
-    sides = [("gold", os.path.abspath(row["file"])), ("gate", os.path.join(tree, row["file"]))]
     with open(proof + ".eqy", "w") as handle:
-        for side, path in sides:
+        for side, path in (("gold", os.path.abspath(row["file"])), ("gate", os.path.join(tree, row["file"]))):
             handle.write("[%s]\nread_verilog -sv -I%s %s\nprep -top %s\n\n" %
                          (side, os.path.abspath("rtl/include"), path, module))
         handle.write("[match %s]\n%s\n[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n" %
-                     (module, match))
+                     (module, open(os.path.join(EQUIV_DIR, row["id"] + ".match")).read().strip()))
     result = subprocess.run(["eqy", "-f", "-j", "4", "-d", proof, proof + ".eqy"], cwd=tree,
                             capture_output=True, text=True)
     with open(proof + ".log", "w") as handle:
@@ -127,8 +111,7 @@ def equivalent(tree, row):
 
 
 def judge(row, limits, added, options):
-    """KILLED, EQUIVALENT, SURVIVED, NOBUILD, TIMEOUT, LINE GONE or NO BASELINE, seconds, detail."""
-    tests = [row["test"]] + ([added[row["id"]]] if row["id"] in added else [])
+    """Outcome, seconds and detail of one row."""
     if limits.get(row["test"]) is None:
         return "NO BASELINE", 0.0, "%s fails on the unchanged RTL" % row["test"]
     tree = make_tree(row["id"])
@@ -140,26 +123,24 @@ def judge(row, limits, added, options):
 
     # A survivor of its own test meets the test added for it, then its proof
     start = time.monotonic()
-    for test in tests:
+    for test in [row["test"]] + ([added[row["id"]]] if row["id"] in added else []):
         if limits.get(test) is None:
             return "NO BASELINE", time.monotonic() - start, "%s fails on the unchanged RTL" % test
-        log_path = os.path.join(tree, test + ".log")
-        status = make(tree, [test], log_path, limits[test])
+        status = make(tree, [test], os.path.join(tree, test + ".log"), limits[test])
         if status is None:
             return "TIMEOUT", time.monotonic() - start, "%s stopped after %d s" % (test, limits[test])
         if status != 0:
-            detail = first_failure(log_path)
-            return "KILLED", time.monotonic() - start, detail if test == row["test"] else \
-                "by %s: %s" % (test, detail)
+            detail = first_failure(os.path.join(tree, test + ".log"))
+            return "KILLED", time.monotonic() - start, detail if test == row["test"] else "by %s: %s" % (test, detail)
     seconds = time.monotonic() - start
-    if os.path.exists(os.path.join(EQUIV_DIR, row["id"] + ".match")):
-        if equivalent(tree, row):
-            return "EQUIVALENT", seconds, "eqy proof in %s/equiv" % tree
-        return "SURVIVED", seconds, "eqy did not prove %s/equiv" % tree
-    return "SURVIVED", seconds, ""
+    if not os.path.exists(os.path.join(EQUIV_DIR, row["id"] + ".match")):
+        return "SURVIVED", seconds, ""
+    if equivalent(tree, row):
+        return "EQUIVALENT", seconds, "eqy proof in %s/equiv" % tree
+    return "SURVIVED", seconds, "eqy did not prove %s/equiv" % tree
 
 
-def baseline(rows, added, options):
+def baseline(tests, options):
     """Every test once on the unchanged copy, which sets its time limit; None where it fails."""
     tree = make_tree("baseline")
     built, message = elaborates(tree, options)
@@ -171,7 +152,6 @@ def baseline(rows, added, options):
     if prereqs.returncode != 0 or (prereqs.stdout.split() and make(
             tree, prereqs.stdout.split(), os.path.join(tree, "prereqs.log")) != 0):
         sys.exit("run: the shared test prerequisites do not build")
-    tests = sorted({row["test"] for row in rows} | {added[row["id"]] for row in rows if row["id"] in added})
 
     def timed(test):
         start = time.monotonic()
@@ -186,89 +166,66 @@ def baseline(rows, added, options):
     return limits
 
 
-def record(path, outcomes, added, waivers):
-    """Outcomes into the result column of the table."""
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    columns = None
-    for index, text in enumerate(lines):
-        if not text or text.startswith("#"):
-            continue
-        fields = text.split("\t")
-        if columns is None:
-            columns = fields
-            continue
-        row_id = fields[columns.index("id")]
-        if row_id not in outcomes:
-            continue
-        outcome, _, detail = outcomes[row_id]
-        if outcome == "KILLED" and detail.startswith("by "):
-            outcome = "KILLED by added test %s" % added[row_id]
-        elif outcome == "EQUIVALENT":
-            outcome = "EQUIVALENT, eqy proof with %s/%s.match" % (EQUIV_DIR, row_id)
-        elif outcome == "SURVIVED" and row_id in waivers:
-            outcome = "SURVIVED, WAIVED: " + waivers[row_id]
-        fields[columns.index("result")] = outcome
-        lines[index] = "\t".join(fields)
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--units", default="", help="units to run, separated by spaces")
     parser.add_argument("--ids", default="", help="row ids to run, separated by spaces")
-    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--added-tests", default="dv/mutants/added_tests.tsv")
-    parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
-    parser.add_argument("--filelist", default="rtl/mms_rx.f", help="file list that a copy must build")
-    parser.add_argument("--top", default="mms_rx")
-    parser.add_argument("--record", action="store_true",
-                        help="write each outcome into the result column of the table")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv",
+                        help="its added tests and waivers sit beside it, named like it (waivers_tx.tsv)")
+    parser.add_argument("--top", default="mms_rx", help="top module, whose rtl/ file list a copy must build")
+    parser.add_argument("--record", action="store_true", help="write each outcome into the table's result column")
     options = parser.parse_args()
     os.chdir(subprocess.run(["git", "rev-parse", "--show-toplevel"], capture_output=True, text=True,
                             check=True).stdout.strip())
     os.makedirs(WORK, exist_ok=True)
-
-    rows = read_table(options.table)
-    added = read_pairs(options.added_tests)
-    waivers = read_pairs(options.waivers)
-    rows = [row for row in rows if (not options.units.split() or row["unit"] in options.units.split())
+    folder, name = os.path.split(options.table)
+    if not re.fullmatch(r"mutants\w*\.tsv", name):
+        sys.exit("run: a table is named mutants*.tsv, with its added tests and waivers beside it")
+    lines, columns, rows = read_table(options.table)
+    added, waivers = (read_pairs(os.path.join(folder, name.replace("mutants", kind))) for kind in ("added_tests", "waivers"))
+    rows = [(index, row) for index, row in rows if (not options.units.split() or row["unit"] in options.units.split())
             and (not options.ids.split() or row["id"] in options.ids.split())]
     if not rows:
         sys.exit("run: no row selected")
 
-    limits = baseline(rows, added, options)
+    tests = {row["test"] for _, row in rows} | {added[row["id"]] for _, row in rows if row["id"] in added}
+    limits = baseline(sorted(tests), options)
+    outcomes = {}
     with ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        results = pool.map(lambda row: judge(row, limits, added, options), rows)
-        outcomes = {}
-        for row, result in zip(rows, results):
+        for (_, row), result in zip(rows, pool.map(lambda item: judge(item[1], limits, added, options), rows)):
             outcomes[row["id"]] = result
-            print("%3s %-9s %-8s %-24s %-11s %s" % (row["id"], row["unit"], row["kind"], row["test"],
-                                                    result[0], result[2]))
+            print("%3s %-9s %-8s %-24s %-11s %s" % (row["id"], row["unit"], row["kind"], row["test"], result[0], result[2]))
 
+    # Results, and the table's result column when asked
     with open(os.path.join(WORK, "results.tsv"), "w") as handle:
         handle.write("id\tunit\tkind\ttest\toutcome\tseconds\tdetail\n")
-        for row in rows:
+        for _, row in rows:
             outcome, seconds, detail = outcomes[row["id"]]
             handle.write("%s\t%s\t%s\t%s\t%s\t%.1f\t%s\n" %
                          (row["id"], row["unit"], row["kind"], row["test"], outcome, seconds, detail))
-    count = {name: sum(value[0] == name for value in outcomes.values())
-             for name in ("KILLED", "SURVIVED", "EQUIVALENT")}
-    waived = [row for row in rows if row["id"] in waivers]
+    count = {name: sum(value[0] == name for value in outcomes.values()) for name in ("KILLED", "SURVIVED", "EQUIVALENT")}
+    waived = [row["id"] for _, row in rows if row["id"] in waivers]
     print("mutants: %d killed, %d survived, %d other (%d proved equivalent; %d rows waived)" %
           (count["KILLED"], count["SURVIVED"], len(rows) - count["KILLED"] - count["SURVIVED"],
            count["EQUIVALENT"], len(waived)))
     if options.record:
-        record(options.table, outcomes, added, waivers)
+        for index, row in rows:
+            outcome, _, detail = outcomes[row["id"]]
+            outcome = ("KILLED by added test %s" % added.get(row["id"]) if outcome == "KILLED" and detail.startswith("by ")
+                       else "EQUIVALENT, eqy proof with %s/%s.match" % (EQUIV_DIR, row["id"]) if outcome == "EQUIVALENT"
+                       else "SURVIVED, WAIVED: " + waivers[row["id"]] if outcome == "SURVIVED" and row["id"] in waived
+                       else outcome)
+            lines[index] = "\t".join(outcome if column == "result" else row[column] for column in columns)
+        with open(options.table, "w") as handle:
+            handle.write("\n".join(lines))
 
     failed = len(waived) > MAX_WAIVED
     if failed:
         print("run: %d rows waived, at most %d may be" % (len(waived), MAX_WAIVED))
-    for row in rows:
+    for _, row in rows:
         outcome = outcomes[row["id"]][0]
-        if outcome == "SURVIVED" and row["id"] in waivers:
+        if outcome == "SURVIVED" and row["id"] in waived:
             print("run: row %s survives, waived: %s" % (row["id"], waivers[row["id"]]))
         elif outcome not in ("KILLED", "EQUIVALENT"):
             print("run: row %s is %s" % (row["id"], outcome))
