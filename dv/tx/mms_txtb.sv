@@ -413,11 +413,6 @@ module mms_txtb;
     reg_write(R_CMD, 32'h2);
   endtask
 
-  // First cycle in which the sampled ptp_time is at or past a time, looking back
-  function automatic longint cycle_of_time(longint unsigned total_ns, longint from);
-    for (longint c = from; c < cycle; c++) if (ptp_at_cycle(c) >= total_ns) return c;
-    return -1;
-  endfunction
 
   // Counters and STATUS against the model
   task automatic check_counters();

@@ -290,7 +290,6 @@ package mms_txtb_pkg;
     int taken_step[$];  // step index at which each word was taken
     longint w0_taken_cycle;
     longint term_taken_cycle;
-    bit preemptable_octets;
 
     function longint w0_decision();
       return decision[0];

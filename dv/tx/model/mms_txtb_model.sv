@@ -32,15 +32,12 @@ package mms_txtb_model_pkg;
 
   class mms_txtb_model;
     int errors;
-    int checks;
-    bit quiet;
     longint now = -1;
     longint t = -1;
     int period = 1;
 
     // Inputs and derived state per cycle
     regs_t regs_ring[RING];
-    bit [7:0] gates_ring[RING];
     bit hold_ring[RING];
     bit link_ring[RING];
     bit step_ring[RING];
@@ -57,9 +54,6 @@ package mms_txtb_model_pkg;
     bit hold_known;
     bit gate_used;
     bit hold_unknown_ring[RING];
-    longint link_fall_cycles[$];
-    longint link_rise_cycles[$];
-    bit link_prev = 1;
     int epoch_real;
 
     // Model state, advanced LAG cycles behind the pins
@@ -105,7 +99,6 @@ package mms_txtb_model_pkg;
     longint gate_off_edge = -100;
     int exp_delay_count;
     int exp_delay_excluded;
-    int exp_delay_bound_seen = 0;
     longint hold_octet_max = -1;
     int hold_checked_words;
     int breaks;
@@ -139,10 +132,6 @@ package mms_txtb_model_pkg;
       if (errors <= 60) $display("%0d FAIL %s", now, what);
     endfunction
 
-    function void check(bit ok, string what);
-      checks++;
-      if (!ok) fail(what);
-    endfunction
 
     static function int index(longint cycle);
       return int'(cycle & (RING - 1));
@@ -228,7 +217,6 @@ package mms_txtb_model_pkg;
       if (!regs_now.gate_en) hold_now = 0;
       gates_prev = gates;
       regs_ring[i] = regs_now;
-      gates_ring[i] = gates;
       hold_ring[i] = hold_now;
       hold_unknown_ring[i] = (regs_now.gate_en && !hold_known) || cycle <= gate_off_edge + 3;
       link_ring[i] = link;
@@ -791,7 +779,7 @@ package mms_txtb_model_pkg;
       int add = add_frag_at(p.w0_decision());
       int padded = f.padded_length();
       bit final_end = p.end_kind == END_FCS || p.end_kind == END_ABORT;
-      bool_check_content(f, p, offset);
+      check_content(f, p, offset);
       if (p_active_at(p.w0_decision()) == 2 && (p.kind == K_S || p.kind == K_C)) breakable = 0;
       for (int w = 1; w <= words; w++) begin
         int beat = offset / 4 + w - 1;
@@ -903,7 +891,7 @@ package mms_txtb_model_pkg;
       end
     endfunction
 
-    function void bool_check_content(txtb_frame f, txtb_mpacket p, int offset);
+    function void check_content(txtb_frame f, txtb_mpacket p, int offset);
       foreach (p.data[i])
       if (p.data[i] != f.line_octet(offset + i)) begin
         fail($sformatf(
@@ -1022,7 +1010,6 @@ package mms_txtb_model_pkg;
         int delay = int'(p.w0_taken_cycle - e);
         if (add == 0 && delay > exp_delay_max) exp_delay_max = delay;
         if (delay > exp_delay_max_any) exp_delay_max_any = delay;
-        if (add > exp_delay_bound_seen) exp_delay_bound_seen = add;
       end
       exp_delay_count++;
     endfunction
@@ -1066,10 +1053,6 @@ package mms_txtb_model_pkg;
       if (respond_req) fail("a respond requested and never sent");
     endfunction
 
-    function void count_dropped_left();
-      while (exp_q.size() != 0 && exp_q[0].dropped()) void'(take_exp());
-      while (pre_q.size() != 0 && pre_q[0].dropped()) void'(take_pre());
-    endfunction
   endclass
 
 endpackage
