@@ -6,8 +6,9 @@ MUTANT_DPI := $(MUTANT_BUILD)/tests/libmms_dpi.so
 MUTANT_VLTSTD := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 MUTANT_JOBS ?= 4
 
-# Units whose rows run in `make mutants`
+# Units whose rows run in `make mutants`, from each block's table
 MUTANT_UNITS ?= mms_rxin mms_smd mms_crc mms_asm mms_exp mms_obuf mms_regs
+MUTANT_TX_UNITS ?= mms_verify mms_txcrc mms_txregs
 
 TEST_PREREQS += $(MUTANT_DPI)
 CLEAN_DIRS += $(MUTANT_BUILD)
@@ -24,4 +25,8 @@ test-mutants-edges: $(MUTANT_DPI)
 	$(call sim_run,$(MUTANT_DIR)/tests/edges.f,tb_mms_rx_edges,1,$(MUTANT_DPI),+seed=1)
 
 mutants:
-	python3 $(MUTANT_DIR)/run.py --jobs $(MUTANT_JOBS) --units "$(MUTANT_UNITS)"
+	@status=0; \
+	python3 $(MUTANT_DIR)/run.py --jobs $(MUTANT_JOBS) --units "$(MUTANT_UNITS)" || status=1; \
+	$(if $(strip $(MUTANT_TX_UNITS)),python3 $(MUTANT_DIR)/run.py --jobs $(MUTANT_JOBS) --units "$(MUTANT_TX_UNITS)" \
+	  --table $(MUTANT_DIR)/mutants_tx.tsv --top mms_tx || status=1;) \
+	exit $$status

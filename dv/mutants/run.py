@@ -38,9 +38,9 @@ def read_pairs(path):
                 if text and not text.startswith("#"))
 
 
-def make_tree(name):
+def make_tree(work, name):
     """Links to the repository with a private copy of rtl/ and its own build/."""
-    tree = os.path.abspath(os.path.join(WORK, name))
+    tree = os.path.abspath(os.path.join(work, name))
     shutil.rmtree(tree, ignore_errors=True)
     os.makedirs(tree)
     for entry in set(os.listdir(".")) - {"rtl", "build", ".git"}:
@@ -114,7 +114,7 @@ def judge(row, limits, added, options):
     """Outcome, seconds and detail of one row."""
     if limits.get(row["test"]) is None:
         return "NO BASELINE", 0.0, "%s fails on the unchanged RTL" % row["test"]
-    tree = make_tree(row["id"])
+    tree = make_tree(options.work, row["id"])
     if not apply_fault(tree, row):
         return "LINE GONE", 0.0, "%s:%s no longer holds the old text" % (row["file"], row["line"])
     built, message = elaborates(tree, options)
@@ -142,7 +142,7 @@ def judge(row, limits, added, options):
 
 def baseline(tests, options):
     """Every test once on the unchanged copy, which sets its time limit; None where it fails."""
-    tree = make_tree("baseline")
+    tree = make_tree(options.work, "baseline")
     built, message = elaborates(tree, options)
     if not built:
         sys.exit("run: the unchanged RTL does not build: " + message)
@@ -172,16 +172,18 @@ def main():
     parser.add_argument("--units", default="", help="units to run, separated by spaces")
     parser.add_argument("--ids", default="", help="row ids to run, separated by spaces")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv",
-                        help="its added tests and waivers sit beside it, named like it (waivers_tx.tsv)")
+                        help="mutants.tsv or mutants_<block>.tsv")
     parser.add_argument("--top", default="mms_rx", help="top module, whose rtl/ file list a copy must build")
     parser.add_argument("--record", action="store_true", help="write each outcome into the table's result column")
     options = parser.parse_args()
     os.chdir(subprocess.run(["git", "rev-parse", "--show-toplevel"], capture_output=True, text=True,
                             check=True).stdout.strip())
-    os.makedirs(WORK, exist_ok=True)
+    # Added tests and waivers sit beside a table and results go to a folder of their own, named like it
     folder, name = os.path.split(options.table)
-    if not re.fullmatch(r"mutants\w*\.tsv", name):
-        sys.exit("run: a table is named mutants*.tsv, with its added tests and waivers beside it")
+    block = re.fullmatch(r"mutants(_\w+)?\.tsv", name)
+    if not block:
+        sys.exit("run: a table is named mutants.tsv or mutants_<block>.tsv")
+    options.work = os.path.join(WORK, (block.group(1) or "_")[1:])
     lines, columns, rows = read_table(options.table)
     added, waivers = (read_pairs(os.path.join(folder, name.replace("mutants", kind))) for kind in ("added_tests", "waivers"))
     rows = [(index, row) for index, row in rows if (not options.units.split() or row["unit"] in options.units.split())
@@ -198,7 +200,7 @@ def main():
             print("%3s %-9s %-8s %-24s %-11s %s" % (row["id"], row["unit"], row["kind"], row["test"], result[0], result[2]))
 
     # Results, and the table's result column when asked
-    with open(os.path.join(WORK, "results.tsv"), "w") as handle:
+    with open(os.path.join(options.work, "results.tsv"), "w") as handle:
         handle.write("id\tunit\tkind\ttest\toutcome\tseconds\tdetail\n")
         for _, row in rows:
             outcome, seconds, detail = outcomes[row["id"]]
