@@ -105,3 +105,43 @@ Protocol model
      - medium
      - The word whose lane-0 character ends an mPacket belongs to that ending.
      - ``make model-cex``, ``test-top-line-error-frames``
+
+Review of the transmit block's plan
+===================================
+
+The plan of mms_tx was reviewed against the requirements, that plan and the
+receive block's plan before its RTL was written. The reviewer also recomputed,
+and found to hold, line rate for back-to-back minimum frames, the gap choices
+of 9 to 15 octets under a deficit idle count of 0 to 3, the express delay bound
+of about 36 words at addFragSize 0, verify and respond inside that bound, the
+buffer and gate bank sizes and the 26-bit ``VERIFY_TIME``. Test names are make
+targets of the transmit testbench (``test-tx-*``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A frame of 124 data octets with 64 carried and word 17 in t1. A lookahead of "60 octets from the head on" counted the word being sent, allowed a break and left a final fragment of 56 octets. With that fixed, a few one-cycle ``tvalid`` gaps early in a 1,500-octet frame lowered the buffer level for good, so no break was ever allowed and an express frame waited about 260 words.
+     - high
+     - Both slaves carry the frame length on the first beat, and the break rule counts the octets after the current word from it. A last beat earlier or later than the length is a length error. Start thresholds are registers per class.
+     - ``test-tx-break-rule-a0``, ``test-tx-break-rule-a1`` (breaks at every word position around 60 octets before the end), ``test-tx-express-delay-gaps``, ``test-tx-length-error``, ``test-tx-mt1``
+   * - Hold asserted ``HOLD_ADVANCE`` ahead of an express window, and the local receiver pulses ``vr_verify_rcvd`` two words before the window. A respond outranked everything but express and ran 21 words into the window. A verify retry did the same.
+     - medium
+     - Verify and respond mPackets wait while hold is asserted.
+     - ``test-tx-verify-hold`` (a verify received and a retry expiring during hold, line quiet at the window start)
+   * - A list committed into bank B and installed, then a commit of a new base time alone. The admin bank was still the old bank A, so the stale list was installed. A read-modify-write of one entry did the same.
+     - medium
+     - After each switch the engine copies the operating bank back into the admin bank, and admin writes get ``pslverr`` until the copy is done.
+     - ``test-tx-gate-copyback``
+   * - Base time 0 and cycle time 250,000 ns committed at 1.7 x 10^9 s to align ports to the epoch was refused, where IEEE 802.1Qbv starts the list at the first base + N x cycle time in the future.
+     - medium
+     - A base time in the past is moved forward by whole cycle times, with a bit-serial remainder and no divide operator.
+     - ``test-tx-gate-epoch``, ``test-tx-gate-commits`` (base far in the past, just behind now, exactly now plus the margin, in the future)
+   * - A 990 ns entry then a 100 ns entry in a 1,000 ns cycle: the second was cut to 10 ns, shorter than the engine's pipeline, so the next cycle's events fired twice or late. A switch time just after an old event did the same, and an interval of 1.2 x 10^9 ns wrapped and fired 100 ms early.
+     - medium
+     - Intervals and cycle times are below one second and at least the engine's minimum, else ``pslverr``. Every candidate event is computed ahead and the earliest fires.
+     - ``test-tx-gate-close-events``, ``test-tx-gate-limits``
