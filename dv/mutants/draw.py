@@ -2,6 +2,7 @@
 """Draw one-line RTL faults for a mutation table (deliberate test bugs)."""
 
 import argparse
+import itertools
 import os
 import re
 import subprocess
@@ -178,43 +179,32 @@ def candidates(path, crc_unit):
             skip_statement = re.match(r"(localparam|parameter)", stripped) is not None and not stripped.endswith(";")
             continue
 
-        # Conditions, with the assignment on the same line
+        # Conditions with the assignment on the same line, else assignments after a case label or a declaration
         condition = re.match(r"((end\s+)?else\s+)?if\s*\(", stripped)
         if condition:
             open_pos = indent + condition.end() - 1
-            level, close_pos = 0, None
-            for pos in range(open_pos, len(code)):
-                level += (code[pos] == "(") - (code[pos] == ")")
-                if level == 0:
-                    close_pos = pos
-                    break
+            levels = itertools.accumulate((char == "(") - (char == ")") for char in code[open_pos:])
+            close_pos = next((open_pos + index for index, level in enumerate(levels) if level == 0), None)
             if close_pos is None:
                 continue
-            spans = [(open_pos + 1, close_pos)]
+            kind, spans = "control", [(open_pos + 1, close_pos)]
             assign = assignment_op(code, close_pos + 1)
             if assign and code[close_pos + 1:].strip().endswith(";"):
-                spans.append((assign[0] + assign[1], len(code.rstrip())))
-            mutant = mutate(line, spans)
-            if mutant:
-                found.append((number, "control", mutant[0], line, mutant[1]))
-            continue
-
-        # Assignments, after a case label or a declaration
-        body = indent
-        label = re.match(r"(default|[A-Za-z_]\w*|\d*'[dDhHbB][0-9a-fA-F_]+)\s*:(?!:)\s*", stripped)
-        if label and "=" in stripped[label.end():]:
-            body = indent + label.end()
-        head = re.match(r"(assign\s+|(wire|reg)\s*(signed\s*)?(\[[^\]]*\])?\s*)", code[body:])
-        start = body + (head.end() if head else 0)
-        assign = assignment_op(code, start)
-        if assign is None:
-            continue
-        kind = signal_kind(crc_unit, code[start:assign[0]], width_of, in_function)
-        mutant = mutate(line, [(assign[0] + assign[1], len(code.rstrip()))])
+                spans.append((sum(assign), len(code.rstrip())))
+        else:
+            label = re.match(r"(default|[A-Za-z_]\w*|\d*'[dDhHbB][0-9a-fA-F_]+)\s*:(?!:)\s*", stripped)
+            body = indent + label.end() if label and "=" in stripped[label.end():] else indent
+            head = re.match(r"(assign\s+|(wire|reg)\s*(signed\s*)?(\[[^\]]*\])?\s*)", code[body:])
+            start = body + (head.end() if head else 0)
+            assign = assignment_op(code, start)
+            if assign is None:
+                continue
+            kind, spans = signal_kind(crc_unit, code[start:assign[0]], width_of, in_function), [(sum(assign), len(code.rstrip()))]
+            if not stripped.endswith(";"):
+                statement = kind
+        mutant = mutate(line, spans)
         if mutant:
             found.append((number, kind, mutant[0], line, mutant[1]))
-        if not stripped.endswith(";"):
-            statement = kind
     return found
 
 
