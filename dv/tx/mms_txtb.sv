@@ -174,7 +174,9 @@ module mms_txtb;
 
   // One measured figure: a line the lead can quote, and a failure when missed
   function automatic void figure(string name, string value, string target, bit ok);
-    $display("figure: %s = %s (target %s)%s", name, value, target, ok ? "" : " MISSED");
+    // string conditionals are spelled out, because Verilator pads the shorter literal
+    if (ok) $display("figure: %s = %s (target %s)", name, value, target);
+    else $display("figure: %s = %s (target %s) MISSED", name, value, target);
     check(ok, $sformatf("figure %s = %s misses its target %s", name, value, target));
   endfunction
 
@@ -320,8 +322,7 @@ module mms_txtb;
   task automatic reg_write_status(bit [11:0] addr, bit [31:0] data, output bit error);
     bit [31:0] rdata;
     u_apb.access(1, addr, data, rdata, error);
-    if (trace)
-      $display("%0d apb write 0x%03x = 0x%08x%s", cycle, addr, data, error ? " pslverr" : "");
+    if (trace) $display("%0d apb write 0x%03x = 0x%08x, pslverr %0d", cycle, addr, data, error);
   endtask
 
   task automatic reg_write(bit [11:0] addr, bit [31:0] data);

@@ -272,8 +272,9 @@ package mms_txtb_pkg;
     endfunction
 
     function string name();
-      return
-          $sformatf("%s frame %0d (L %0d)", cls == EXP ? "express" : "preemptable", id, len_field);
+      string kind = "preemptable";
+      if (cls == EXP) kind = "express";
+      return $sformatf("%s frame %0d (L %0d)", kind, id, len_field);
     endfunction
   endclass
 

@@ -276,6 +276,7 @@ endtask
 
 // Express delay at 10 Gb/s with preemption active: random traffic, then the directed worst case
 task automatic test_express_delay();
+  string suffix = "";
   int add = 0;
   int frames = 400;
   int worst;
@@ -302,9 +303,10 @@ task automatic test_express_delay();
   wait_cycles(LAG + 40);
   check(model.exp_delay_count > 50, $sformatf(
         "only %0d express waits measured", model.exp_delay_count));
-  figure($sformatf("express-delay-random%s-a%0d", $test$plusargs("gaps") ? "-client-gaps" : "", add
-         ), $sformatf("%0d cycles over %0d frames", model.exp_delay_max_any, model.exp_delay_count),
-         $sformatf("at most %0d", bound), model.exp_delay_max_any <= bound);
+  if ($test$plusargs("gaps")) suffix = "-client-gaps";
+  figure($sformatf("express-delay-random%s-a%0d", suffix, add), $sformatf(
+         "%0d cycles over %0d frames", model.exp_delay_max_any, model.exp_delay_count), $sformatf(
+         "at most %0d", bound), model.exp_delay_max_any <= bound);
   // the directed worst case runs once, in the test without client gaps
   if ($test$plusargs("gaps")) return;
   u_exp_src.gap_percent = 0;
