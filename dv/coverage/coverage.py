@@ -80,13 +80,11 @@ def command_run(options):
         results = list(pool.map(lambda run: run_one(run[0], run[2], run[3], options.out, options.timeout), runs))
     counts = {"passed": 0, "failed": 0, "known": 0}
     for (name, target, _, _), (why, seconds) in sorted(zip(runs, results)):
-        if not why:
-            print(f"{name}: PASS ({seconds:.1f} s)")
-        elif target in options.known_fail.split():
-            print(f"{name}: FAIL, a listed known issue, not counted ({why})")
-        else:
-            print(f"{name}: FAIL ({why}), log in {options.out}/logs/{name}.log")
-        counts["passed" if not why else "known" if target in options.known_fail.split() else "failed"] += 1
+        status = "passed" if not why else "known" if target in options.known_fail.split() else "failed"
+        counts[status] += 1
+        print(f"{name}: PASS ({seconds:.1f} s)" if status == "passed" else
+              f"{name}: FAIL, a listed known issue, not counted ({why})" if status == "known" else
+              f"{name}: FAIL ({why}), log in {options.out}/logs/{name}.log")
     print(f"coverage runs: {counts['passed']} passed, {counts['failed']} failed,"
           f" {counts['known']} known issues, in {time.time() - start:.0f} s")
     return 1 if counts["failed"] else 0

@@ -70,10 +70,10 @@ def first_failure(log_path):
     """The first line that reports a failed check, skipping echoed commands."""
     lines = [text for text in open(log_path, errors="replace")
              if not (" -f " in text or "+test=" in text or "make" in text)]
-    for pattern, flags in ((r"mismatch|FAIL|ERROR|watchdog", 0), (r"fail|error", re.IGNORECASE)):
-        for text in lines:
-            if re.search(pattern, text, flags):
-                return " ".join(text.split())[:160]
+    for pattern in (re.compile(r"mismatch|FAIL|ERROR|watchdog"), re.compile(r"fail|error", re.IGNORECASE)):
+        found = next((text for text in lines if pattern.search(text)), None)
+        if found:
+            return " ".join(found.split())[:160]
     return ""
 
 
