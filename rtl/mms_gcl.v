@@ -120,20 +120,42 @@ module mms_gcl (
   wire [GCL_ENTRY_W-1:0] gcl_oper_rd_data = gcl_oper_bank ? bank1_rd_data : bank0_rd_data;
   wire [GCL_ENTRY_W-1:0] gcl_admin_rd_data = gcl_oper_bank ? bank0_rd_data : bank1_rd_data;
 
-  // A list write keeps the other word of the entry, read in the same cycle
+  // A list write keeps the other word of the entry, read in the write cycle.
+  // The merged entry is stored at the next edge, so a read of it in between
+  // takes the merged entry instead.
   wire [GCL_ENTRY_W-1:0] gcl_list_merged = regs_list_wr_word ?
       {gcl_admin_rd_data[GCL_ENTRY_W-1:ENTRY_STATES_LSB], regs_list_wr_data} :
       {regs_list_wr_data[LIST_WORD_OP_STATES-1:0], gcl_admin_rd_data[GCL_INTERVAL_W-1:0]};
 
-  wire gcl_admin_wr_en = regs_list_wr_en || gcl_copy_write;
-  wire [GCL_INDEX_W-1:0] gcl_admin_wr_index = gcl_copy_write ? gcl_copy_index : regs_list_wr_index;
-  wire [GCL_ENTRY_W-1:0] gcl_admin_wr_data = gcl_copy_write ? gcl_oper_rd_data : gcl_list_merged;
+  reg gcl_list_write;
+  reg [GCL_INDEX_W-1:0] gcl_list_index;
+  reg [GCL_ENTRY_W-1:0] gcl_list_entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gcl_list_write <= 1'b0;
+    end else begin
+      gcl_list_write <= regs_list_wr_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (regs_list_wr_en) begin
+      gcl_list_index <= regs_list_wr_index;
+      gcl_list_entry <= gcl_list_merged;
+    end
+  end
+
+  wire gcl_admin_wr_en = gcl_list_write || gcl_copy_write;
+  wire [GCL_INDEX_W-1:0] gcl_admin_wr_index = gcl_copy_write ? gcl_copy_index : gcl_list_index;
+  wire [GCL_ENTRY_W-1:0] gcl_admin_wr_data = gcl_copy_write ? gcl_oper_rd_data : gcl_list_entry;
   wire gcl_bank0_wr_en = gcl_admin_wr_en && !gcl_admin_bank;
   wire gcl_bank1_wr_en = gcl_admin_wr_en && gcl_admin_bank;
   wire [GCL_INDEX_W-1:0] gcl_bank0_rd_index = gcl_oper_bank ? gcl_admin_rd_index : gcl_oper_rd_index;
   wire [GCL_INDEX_W-1:0] gcl_bank1_rd_index = gcl_oper_bank ? gcl_oper_rd_index : gcl_admin_rd_index;
 
-  assign gcl_list_rd_data = gcl_admin_rd_data;
+  assign gcl_list_rd_data = gcl_list_write && regs_list_rd_index == gcl_list_index ?
+      gcl_list_entry : gcl_admin_rd_data;
 
   mms_ram_1r1w #(
       .WIDTH (GCL_ENTRY_W),
@@ -187,6 +209,9 @@ module mms_gcl (
   reg [PTP_W-1:0] gcl_switch_entry0_end;
   reg gcl_switch_ready;
   reg gcl_switch_written;
+  wire gcl_margin_known;
+  wire [PTP_W-1:0] gcl_margin;
+  reg gcl_margin_settled;
 
   // Candidate order and time reached, registered. The time compares take the
   // sample that moves to stage 2 at the same edge. A compare is used only
@@ -198,8 +223,12 @@ module mms_gcl (
   reg gcl_entry_reached;
   reg gcl_cycle_reached;
   reg gcl_switch_reached;
+  reg gcl_entry_before_margin;
+  reg gcl_cycle_before_margin;
 
   always @(posedge clk) begin
+    gcl_entry_before_margin <= gcl_entry_end < gcl_margin;
+    gcl_cycle_before_margin <= gcl_cycle_start < gcl_margin;
     gcl_entry_before_cycle  <= gcl_entry_end < gcl_cycle_start;
     gcl_entry_before_switch <= gcl_entry_end < gcl_switch_time;
     gcl_cycle_before_switch <= gcl_cycle_start < gcl_switch_time;
@@ -228,10 +257,17 @@ module mms_gcl (
   wire gcl_entry_due = gcl_entry_live && gcl_entry_reached;
   wire gcl_any_due = gcl_switch_due || gcl_cycle_due || gcl_entry_due;
 
-  wire gcl_all_settled = (!gcl_pending || gcl_switch_settled) &&
-      (!gcl_running || (gcl_cycle_settled && (!gcl_entry_has_next || gcl_entry_settled)));
+  // While the switch time of a commit is computed, an event before the margin
+  // point of that commit is known to come first.
+  wire gcl_list_settled = !gcl_running ||
+      (gcl_cycle_settled && (!gcl_entry_has_next || gcl_entry_settled));
+  wire gcl_all_settled = (!gcl_pending || gcl_switch_settled) && gcl_list_settled;
+  wire gcl_before_margin = gcl_margin_settled && gcl_margin_known &&
+      (gcl_entry_due ? gcl_entry_before_margin : gcl_cycle_before_margin);
+  wire gcl_order_known = (!gcl_pending || gcl_switch_settled || gcl_before_margin) &&
+      gcl_list_settled;
   wire gcl_fast_now = gcl_fast || gcl_jump_s2;
-  wire gcl_ordered = gcl_enable_s2 && (!gcl_fast_now || gcl_all_settled);
+  wire gcl_ordered = gcl_enable_s2 && (!gcl_fast_now || gcl_order_known);
 
   wire gcl_fire_entry = gcl_ordered && gcl_entry_due && gcl_next_valid;
   wire gcl_fire_cycle = gcl_ordered && !gcl_entry_due && gcl_cycle_due && gcl_cycle_ready;
@@ -289,17 +325,19 @@ module mms_gcl (
   wire [PTP_W-1:0] gcl_start_entry0_end;
 
   mms_gcl_start_time u_start (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .start_req       (cfg_commit),
-      .start_abort     (gcl_start_abort),
-      .start_now       (ptp_time),
-      .start_base      (cfg_admin_base),
-      .start_cycle     (cfg_admin_cycle),
-      .start_interval  (gcl_admin_rd_data[GCL_INTERVAL_W-1:0]),
-      .start_done      (gcl_start_done),
-      .start_time      (gcl_start_time),
-      .start_entry0_end(gcl_start_entry0_end)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start_req         (cfg_commit),
+      .start_abort       (gcl_start_abort),
+      .start_now         (ptp_time),
+      .start_base        (cfg_admin_base),
+      .start_cycle       (cfg_admin_cycle),
+      .start_interval    (gcl_admin_rd_data[GCL_INTERVAL_W-1:0]),
+      .start_margin_known(gcl_margin_known),
+      .start_margin      (gcl_margin),
+      .start_done        (gcl_start_done),
+      .start_time        (gcl_start_time),
+      .start_entry0_end  (gcl_start_entry0_end)
   );
 
   // Commit and switch
@@ -310,8 +348,10 @@ module mms_gcl (
       gcl_pending        <= 1'b0;
       gcl_switch_ready   <= 1'b0;
       gcl_switch_written <= 1'b0;
+      gcl_margin_settled <= 1'b0;
     end else begin
       gcl_switch_written <= gcl_switch_write;
+      gcl_margin_settled <= gcl_margin_known;
       if (!cfg_gate_en || gcl_fire_switch) begin
         gcl_pending      <= 1'b0;
         gcl_switch_ready <= 1'b0;

@@ -14,6 +14,8 @@ module mms_gcl_start_time (
     input  wire [63:0] start_base,
     input  wire [29:0] start_cycle,
     input  wire [31:0] start_interval,
+    output wire        start_margin_known,
+    output wire [63:0] start_margin,
     output reg         start_done,
     output reg  [63:0] start_time,
     output reg  [63:0] start_entry0_end
@@ -73,6 +75,10 @@ module mms_gcl_start_time (
   reg  [ HALF_W-1:0] start_add_delta;
   wire               start_add_done;
   wire [  PTP_W-1:0] start_add_sum;
+
+  // The switch time always lies past the margin point, known from the compare on
+  assign start_margin_known = start_state != ST_IDLE && start_state != ST_MARGIN;
+  assign start_margin = start_now_q;
 
   mms_gcl_time_add u_add (
       .clk      (clk),

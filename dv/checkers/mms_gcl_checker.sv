@@ -16,6 +16,7 @@ module mms_gcl_checker (
     input logic        gcl_hold,
     input logic        gcl_running,
     input logic        gcl_enable_s2,
+    input logic        gcl_any_due,
     input logic [ 5:0] gcl_oper_len,
     input logic        gcl_fire_switch,
     input logic        gcl_fire_cycle,
@@ -24,6 +25,7 @@ module mms_gcl_checker (
     input logic [63:0] gcl_cycle_start,
     input logic [63:0] gcl_entry_end,
     input logic [ 1:0] gcl_event_op,
+    input logic        gcl_list_write,
     input logic        gcl_copy_write,
     input logic        bank0_wr_en,
     input logic        bank1_wr_en
@@ -44,6 +46,12 @@ module mms_gcl_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_list_wr_en |-> !gcl_pending && !gcl_copy_busy);
 
+  // The merged entry of a list write is stored in the next cycle, so nothing
+  // else may need the admin bank then
+  a_list_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gcl_list_write |-> !regs_list_wr_en && !cfg_commit && !gcl_copy_write);
+
   a_pending_not_copying :
   assert property (@(posedge clk) disable iff (!rst_n) !(gcl_pending && gcl_copy_busy));
 
@@ -62,11 +70,11 @@ module mms_gcl_checker (
   // Bank writes come from the list port or the copy, into the admin bank only
   a_bank0_write_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bank0_wr_en |-> (regs_list_wr_en || gcl_copy_write) && gcl_oper_bank);
+      bank0_wr_en |-> (gcl_list_write || gcl_copy_write) && gcl_oper_bank);
 
   a_bank1_write_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bank1_wr_en |-> (regs_list_wr_en || gcl_copy_write) && !gcl_oper_bank);
+      bank1_wr_en |-> (gcl_list_write || gcl_copy_write) && !gcl_oper_bank);
 
   // Running list
   a_entry_below_len :
@@ -108,6 +116,23 @@ module mms_gcl_checker (
   a_events_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       fired && fired_before |-> fired_time >= last_fired_time);
+
+  // An event that is due takes effect within 20 cycles, also when catching up
+  localparam integer DUE_WAIT_MAX = 20;
+  int due_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_wait <= 0;
+    end else if (fired || !gcl_any_due || !gcl_enable_s2) begin
+      due_wait <= 0;
+    end else begin
+      due_wait <= due_wait + 1;
+    end
+  end
+
+  a_event_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) due_wait < DUE_WAIT_MAX);
 
   // Gates and hold
   logic idle;
@@ -171,6 +196,7 @@ bind mms_gcl mms_gcl_checker u_gcl_checker (
     .gcl_hold        (gcl_hold),
     .gcl_running     (gcl_running),
     .gcl_enable_s2   (gcl_enable_s2),
+    .gcl_any_due     (gcl_any_due),
     .gcl_oper_len    (gcl_oper_len),
     .gcl_fire_switch (gcl_fire_switch),
     .gcl_fire_cycle  (gcl_fire_cycle),
@@ -179,6 +205,7 @@ bind mms_gcl mms_gcl_checker u_gcl_checker (
     .gcl_cycle_start (gcl_cycle_start),
     .gcl_entry_end   (gcl_entry_end),
     .gcl_event_op    (gcl_event_op),
+    .gcl_list_write  (gcl_list_write),
     .gcl_copy_write  (gcl_copy_write),
     .bank0_wr_en     (u_bank0.wr_en),
     .bank1_wr_en     (u_bank1.wr_en)
