@@ -2007,3 +2007,15 @@ Where requests meet
      - the bit stays set
    * - frames on the express and preemptable streams
      - the order on the line is set by the priority at each boundary and by the break rule
+   * - a respond received while verifying, before the verify mPacket has started
+     - the status goes to succeeded and the verify request is withdrawn, so that verify is not sent
+   * - ``link_up`` low in the step after an SMD-S W0, so that W1 becomes the error end
+     - the frame count has advanced with that SMD-S, and the next SMD-S carries the following count
+   * - ``link_up`` low after the last data word of a frame's final fragment was chosen
+     - the frame ends normally and is not abandoned, ``PRE_ABANDONED`` does not count
+   * - a length-error beat not yet taken in the decision step of its word
+     - an underrun, as for any missing beat
+   * - a ``vr_verify_rcvd`` pulse at the edge of a ``CTRL`` write that changes ``PRE_EN``
+     - either value of ``PRE_EN`` may apply (order free)
+   * - an express frame whose first beat is a length-error beat, while a breakable fragment is sent
+     - the frame is offered, so it can break the fragment, and is then dropped without a line word
