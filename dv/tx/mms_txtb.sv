@@ -180,6 +180,9 @@ module mms_txtb;
     check(ok, $sformatf("figure %s = %s misses its target %s", name, value, target));
   endfunction
 
+  // The gate tests declare the time override read below
+  `include "mms_txtb_gate_tests.svh"
+
   // Rate pacing: one step every period cycles, with a random phase
   always @(posedge clk) xgmii_tx_dv <= ((cycle + 1 + phase) % period) == 0;
 
@@ -475,7 +478,6 @@ module mms_txtb;
   endtask
 
   `include "mms_txtb_tests.svh"
-  `include "mms_txtb_gate_tests.svh"
 
   initial begin
     string text;
