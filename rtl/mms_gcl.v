@@ -37,6 +37,7 @@ module mms_gcl (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "mms_tx_defs.vh"
+  `include "mms_tx_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SEC_LSB = PTP_W / 2;
@@ -71,7 +72,6 @@ module mms_gcl (
   reg [HALF_W-1:0] gcl_ns_left_s2;
   reg gcl_jump_s2;
   reg gcl_enable_s2;
-  reg [GATES_W-1:0] gcl_admin_states_s2;
 
   wire [HALF_W-1:0] gcl_sec_s1 = gcl_time_s1[PTP_W-1:SEC_LSB];
   wire [HALF_W-1:0] gcl_ns_s1 = gcl_time_s1[HALF_W-1:0];
@@ -85,13 +85,12 @@ module mms_gcl (
     if (!rst_n) begin
       gcl_time_s1         <= {PTP_W{1'b0}};
       gcl_enable_s1       <= 1'b0;
-      gcl_admin_states_s1 <= {GATES_W{1'b0}};
+      gcl_admin_states_s1 <= TX_GATE_ADMIN_STATES_RESET;
       gcl_time_s2         <= {PTP_W{1'b0}};
       gcl_sec_next_s2     <= ONE_SEC;
       gcl_ns_left_s2      <= TX_NS_PER_SEC;
       gcl_jump_s2         <= 1'b1;
       gcl_enable_s2       <= 1'b0;
-      gcl_admin_states_s2 <= {GATES_W{1'b0}};
     end else begin
       gcl_time_s1         <= ptp_time;
       gcl_enable_s1       <= cfg_gate_en;
@@ -101,7 +100,6 @@ module mms_gcl (
       gcl_ns_left_s2      <= TX_NS_PER_SEC - gcl_ns_s1;
       gcl_jump_s2         <= !gcl_step_same && !gcl_step_next;
       gcl_enable_s2       <= gcl_enable_s1;
-      gcl_admin_states_s2 <= gcl_admin_states_s1;
     end
   end
 
@@ -533,12 +531,14 @@ module mms_gcl (
 
   wire [GCL_OP_W-1:0] gcl_event_op = gcl_event_entry[GCL_ENTRY_W-1:ENTRY_OP_LSB];
 
+  // A gate enable write reaches the outputs one cycle ahead of the engine, as
+  // the write itself takes the cycle of an event's time sample.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gcl_gate_states <= {GATES_W{1'b0}};
+      gcl_gate_states <= TX_GATE_ADMIN_STATES_RESET;
       gcl_hold        <= 1'b0;
-    end else if (!gcl_enable_s2 || (!gcl_running && !gcl_fire_switch)) begin
-      gcl_gate_states <= gcl_admin_states_s2;
+    end else if (!gcl_enable_s1 || (!gcl_running && !gcl_fire_switch)) begin
+      gcl_gate_states <= gcl_admin_states_s1;
       gcl_hold        <= 1'b0;
     end else if (gcl_fire_any) begin
       gcl_gate_states <= gcl_event_entry[ENTRY_OP_LSB-1:ENTRY_STATES_LSB];

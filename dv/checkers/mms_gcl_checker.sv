@@ -15,6 +15,7 @@ module mms_gcl_checker (
     input logic [ 7:0] gcl_gate_states,
     input logic        gcl_hold,
     input logic        gcl_running,
+    input logic        gcl_enable_s1,
     input logic        gcl_enable_s2,
     input logic        gcl_any_due,
     input logic [ 5:0] gcl_oper_len,
@@ -136,7 +137,7 @@ module mms_gcl_checker (
 
   // Gates and hold
   logic idle;
-  assign idle = !gcl_enable_s2 || !gcl_running;
+  assign idle = !gcl_enable_s1 || !gcl_running;
 
   a_gates_by_event :
   assert property (@(posedge clk) disable iff (!rst_n) gcl_gate_states != $past(
@@ -163,14 +164,26 @@ module mms_gcl_checker (
       fired && gcl_event_op == GCL_OP_SET_AND_RELEASE
   ));
 
+  // Gate disabled, ADMIN_GATE_STATES two cycles later
+  logic [1:0] disabled_delay;
+  logic [7:0] admin_delay[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disabled_delay <= '0;
+    end else begin
+      disabled_delay <= {disabled_delay[0], !cfg_gate_en};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    admin_delay[0] <= cfg_admin_states;
+    admin_delay[1] <= admin_delay[0];
+  end
+
   a_disabled_admin_states :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      !cfg_gate_en, 3
-  ) && $past(
-      rst_n, 3
-  ) |-> gcl_gate_states == $past(
-      cfg_admin_states, 3
-  ) && !gcl_hold);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disabled_delay[1] |-> gcl_gate_states == admin_delay[1] && !gcl_hold);
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -195,6 +208,7 @@ bind mms_gcl mms_gcl_checker u_gcl_checker (
     .gcl_gate_states (gcl_gate_states),
     .gcl_hold        (gcl_hold),
     .gcl_running     (gcl_running),
+    .gcl_enable_s1   (gcl_enable_s1),
     .gcl_enable_s2   (gcl_enable_s2),
     .gcl_any_due     (gcl_any_due),
     .gcl_oper_len    (gcl_oper_len),
