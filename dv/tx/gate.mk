@@ -23,10 +23,3 @@ $(eval $(call txgate_test,registers,registers,211,))
 $(eval $(call txgate_test,counter-clear,counter_clear,212,))
 $(eval $(call txgate_test,reset-traffic,reset_traffic,213,))
 $(eval $(call txgate_test,reset-states,reset_states,214,))
-
-# Known issues, each a test that stays in and fails until the design is fixed:
-#   test-tx-gate-disable: a GATE_CTRL write completing at edge w shows on
-#   gate_states in cycle w + 4, one cycle after the latest the specification allows.
-#   test-tx-reset-traffic, test-tx-reset-states: gate_states is 0x00 while rst_n
-#   is low and up to cycle r + 4, where 0xFF is specified.
-KNOWN_FAIL += test-tx-gate-disable test-tx-reset-traffic test-tx-reset-states

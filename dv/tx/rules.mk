@@ -67,11 +67,7 @@ $(eval $(call txtb_test,mt5,mt5,185,))
 $(eval $(call txtb_test,mt6,mt6,186,))
 $(eval $(call txtb_test,mt7,mt7,187,))
 
-# Known issue, a test that stays in and fails until the design is fixed:
-#   test-tx-random-reset: the gate engine's bound checker a_disabled_admin_states
-#   fires two cycles after a one-cycle reset under traffic, with the gate never
-#   enabled. The testbench's own checks pass.
-KNOWN_FAIL += test-tx-random-reset
+
 
 # The same testbench in Verilator, for line and branch coverage
 TXTB_VERILATOR_FLAGS ?=
