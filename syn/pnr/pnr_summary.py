@@ -40,6 +40,7 @@ def read_synth(path):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--top", required=True)
     parser.add_argument("--out", required=True, type=pathlib.Path)
     parser.add_argument("--signoff", required=True, type=pathlib.Path)
     parser.add_argument("--synth-summary", required=True, type=pathlib.Path)
@@ -53,6 +54,8 @@ def main():
         rows.append((name, value, "" if passed is None else ("pass" if passed else "FAIL")))
         if passed is False:
             failures.append(name)
+
+    row("block", args.top)
 
     # Synthesis
     synth_status = read_status(args.out, "synth")

@@ -1,14 +1,10 @@
-# Layout of mms_rx in ASAP7 from the synthesized netlist
+# Layout settings that both blocks share, included by syn/pnr/<block>.mk
 
-PNR_CONFIG_DIR := $(realpath $(dir $(lastword $(MAKEFILE_LIST))))
 PROJECT_ROOT := $(realpath $(PNR_CONFIG_DIR)/../..)
 
-export DESIGN_NAME = mms_rx
 export PLATFORM = asap7
-
-# Netlist and constraints
-export SYNTH_NETLIST_FILES ?= $(PROJECT_ROOT)/build/syn/mms_rx.v
-export SDC_FILE = $(PROJECT_ROOT)/syn/mms_rx.sdc
+export SDC_FILE = $(PROJECT_ROOT)/syn/$(DESIGN_NAME).sdc
+export SYNTH_NETLIST_FILES ?= $(PROJECT_ROOT)/build/syn/$(DESIGN_NAME).v
 
 # Corners
 # Setup and hold are checked at both corners, SS 0.63 V 100 C and FF 0.77 V
@@ -19,13 +15,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-# The core is sized for 45% of the synthesized cell area. Hold repair adds
-# about 40% to that area at the current constraints, and the reset and clock
-# trees need room as well.
-export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY = 0.62
 
 # Reset timing
 # The flow reads the constraints with the data-only exception of synthesis,
