@@ -504,6 +504,42 @@ task automatic gate_test_epoch();
              ));
   gate_check_switch(start, "epoch-aligned commit");
   gate_wait(2 * 250_000 * 5 / 16);
+
+  // A base exactly at now plus the margin, then one in the past whose
+  // nanoseconds exceed those of now, so that the difference borrows a second
+  for (int kind = 0; kind < 2; kind++) begin
+    longint unsigned base;
+    string what;
+    w   = gate_edges + 40;
+    now = gate_time_at(w + 1);
+    if (kind == 0) begin
+      what = "base exactly now plus the margin";
+      base = now + 2_000;
+      expected = base + 250_000;
+    end else begin
+      what = "base in the past with its own nanoseconds";
+      base = (now / mms_txgate_model::NS_PER_SEC - 2) * mms_txgate_model::NS_PER_SEC +
+          64'd999_876_543;
+      expected = base + ((now + 2_000 - base) / 250_000 + 1) * 250_000;
+    end
+    gate_check(base % mms_txgate_model::NS_PER_SEC != 0, $sformatf(
+               "%s: base nanoseconds are not 0", what));
+    gate_write_base(base);
+    gate_commit_at(w, start);
+    gate_check(gate_access_edge == w, $sformatf("%s: commit completed at the planned edge", what));
+    gate_check(start == expected, $sformatf(
+               "%s: model switch time %s, %s by hand",
+               what,
+               mms_txgate_model::show(
+                   start
+               ),
+               mms_txgate_model::show(
+                   expected
+               )
+               ));
+    gate_check_switch(start, what);
+    gate_wait(250_000 * 5 / 16);
+  end
   gate_finish_model();
   gate_event_latency();
 endtask

@@ -165,8 +165,10 @@ function automatic void rebuild_keep_length(txtb_frame f);
   f.find_length_error();
 endfunction
 
-// Back-to-back minimum frames at the minimum average gap
-task automatic line_rate_phase(string what, int express_count, int pre_count, int lo, int hi);
+// Back-to-back minimum frames at the minimum average gap. A phase that is not
+// measured checks its rate against the gap rule instead of the 60-octet figure.
+task automatic line_rate_phase(string what, int express_count, int pre_count, int lo, int hi,
+                               bit measured = 1);
   txtb_frame frames[$];
   longint first_taken = -1;
   longint last_taken = -1;
@@ -192,8 +194,31 @@ task automatic line_rate_phase(string what, int express_count, int pre_count, in
     if (frames[i].w0_taken > last_taken) last_taken = frames[i].w0_taken;
   end
   words = real'(model.steps_between(first_taken, last_taken)) / real'(count - 1);
-  figure($sformatf("line-rate-%s-P%0d", what, period), $sformatf("%0.3f words per frame", words),
-         "21.000 for 60-octet frames", words <= 21.0 + 1e-9);
+  if (measured)
+    figure($sformatf("line-rate-%s-P%0d", what, period), $sformatf("%0.3f words per frame", words),
+           "21.000 for 60-octet frames", words <= 21.0 + 1e-9);
+  else begin
+    // Every frame but the last on the line takes its 12 octets of overhead and a
+    // 12-octet gap on average, and the deficit idle count moves the sum by 3 at most.
+    real ideal = 0.0;
+    longint last_w0 = -1;
+    int last_octets = 0;
+    foreach (frames[i]) begin
+      ideal += real'(frames[i].padded_length() + 24) / 4.0;
+      if (frames[i].w0_taken > last_w0) begin
+        last_w0 = frames[i].w0_taken;
+        last_octets = frames[i].padded_length();
+      end
+    end
+    ideal = (ideal - real'(last_octets + 24) / 4.0) / real'(count - 1);
+    $display("line rate %s-P%0d: %0.3f words per frame, %0.3f by the gap rule", what, period,
+             words, ideal);
+    check(
+        words <= ideal + 0.75 / real'(count - 1) + 1e-9 &&
+          words >= ideal - 0.75 / real'(count - 1) - 1e-9,
+        $sformatf("line rate %s: %0.3f words per frame, %0.3f by the gap rule", what, words, ideal
+        ));
+  end
 endtask
 
 task automatic test_line_rate();
@@ -203,6 +228,10 @@ task automatic test_line_rate();
   line_rate_phase("preemptable", 0, 200, 60, 60);
   line_rate_phase("mixed", 150, 150, 60, 60);
   line_rate_phase("mixed-padded", 150, 150, 1, 60);
+
+  // terminates in lanes 1 to 3, so that the deficit idle count moves
+  line_rate_phase("express-lanes", 100, 0, 61, 63, 0);
+  line_rate_phase("mixed-lanes", 80, 80, 61, 63, 0);
 endtask
 
 // Express start on a quiet line, whatever has gone before
@@ -635,6 +664,15 @@ task automatic test_abort();
   f = new_frame(PRE, 64);
   f.set_abort(1);
   send(f);
+
+  // trailers that end two and three octets into the terminate word
+  for (int length = 62; length <= 63; length++) begin
+    for (int cls = 0; cls < 2; cls++) begin
+      f = new_frame(cls, length);
+      f.set_abort(1);
+      send(f);
+    end
+  end
   wait_sent();
   preempt_on();
   f = new_frame(PRE, 333);
@@ -656,7 +694,7 @@ task automatic test_abort();
     wait_cycles(LAG + 40);
     check(pre_frame.broken, "the aborted frame was preempted");
   end
-  check(model.counters[C_PRE_ABORT] == 3 && model.counters[C_EXP_ABORT] == 2,
+  check(model.counters[C_PRE_ABORT] == 5 && model.counters[C_EXP_ABORT] == 4,
         "aborts counted by the model as sent");
 endtask
 
@@ -915,6 +953,110 @@ task automatic test_link();
   send_random(PRE, 3, 100, 800);
 endtask
 
+// Link loss while a short preemptable frame is stored whole. Its W0 is chosen in
+// cycle offer and link_up is low from edge offer + fall for down cycles. The
+// second frame is stored behind it, or offered late with late > 0, and a third
+// frame comes in late so that an early offer after the flush shows.
+task automatic abandon_case(int first_length, int second_length, int express_step, int fall,
+                            int down, int late);
+  txtb_frame first = new_frame(PRE, first_length);
+  txtb_frame second = new_frame(PRE, second_length);
+  txtb_frame third = new_frame(PRE, 300);
+  txtb_frame exp_frame = null;
+  txtb_frame behind[$];
+  longint offer;
+  int sent;
+  string what;
+  behind = '{second, third};
+  what   = $sformatf("L %0d abandoned at step %0d for %0d cycles", first_length, fall, down);
+  wait_sent();
+  wait_cycles(20);
+  @(negedge clk);
+  offer = cycle + 60;
+  offer_at(first, offer, 31);
+  send(first);
+  if (express_step >= 0) begin
+    exp_frame = new_frame(EXP, 64);
+    offer_at(exp_frame, offer + express_step, 2);
+    send(exp_frame);
+  end
+  if (late > 0) second.not_before = offer + fall + late;
+  third.not_before = offer + fall + down + late + 300;
+  send(second);
+  send(third);
+
+  // link_up sampled low from edge offer + fall on
+  while (cycle < offer + fall) @(negedge clk);
+  link_up = 1'b0;
+  repeat (down) @(negedge clk);
+  link_up = 1'b1;
+  wait_sent();
+  wait_cycles(LAG + 40);
+
+  check(first.w0_cycle == offer, $sformatf(
+        "%s: first frame chosen in cycle %0d, planned %0d", what, first.w0_cycle, offer));
+  check(first.started && first.abandoned, $sformatf("%s: first frame abandoned", what));
+  // data word j is chosen in cycle offer + 1 + j
+  sent = (fall < 2) ? 0 : 4 * (fall - 2);
+  if (sent > first.padded_length()) sent = first.padded_length();
+  if (express_step < 0)
+    check(first.sent_octets == sent, $sformatf(
+          "%s: first frame sent %0d octets before the abandon, %0d planned",
+          what,
+          first.sent_octets,
+          sent
+          ));
+  else
+    check(first.fragments == 1 && first.sent_octets < first.padded_length(), $sformatf(
+          "%s: first frame broken %0d times and cut after %0d octets, one break planned",
+          what,
+          first.fragments,
+          first.sent_octets
+          ));
+  foreach (behind[i]) begin
+    txtb_frame f = behind[i];
+    check(f.finished && !f.abandoned && f.sent_octets == f.padded_length(), $sformatf(
+          "%s: %s sent whole (%0d octets)", what, f.name(), f.sent_octets));
+  end
+  check(second.w0_cycle > offer + fall && third.w0_cycle > second.last_word_cycle, $sformatf(
+        "%s: frames behind the abandoned one in order", what));
+endtask
+
+// Abandons inside a fragment, at its last data word, just after it, between
+// fragments and inside the continuation, with the rest of the frame stored
+task automatic test_abandon_flush();
+  preempt_on();
+  set_start_words(2, 31);
+
+  // inside the only fragment: data word 8 and 20, the last data word and the trailer
+  abandon_case(61, 100, -1, 9, 4, 0);
+  abandon_case(124, 64, -1, 21, 4, 0);
+  abandon_case(124, 300, -1, 21, 4, 12);
+  abandon_case(124, 64, -1, 32, 4, 0);
+  abandon_case(124, 64, -1, 33, 4, 0);
+  abandon_case(60, 300, -1, 10, 150, 6);
+
+  // broken after data word 15 for an express frame offered in cycle offer + 10
+  abandon_case(124, 64, 10, 30, 4, 0);
+  abandon_case(121, 64, 10, 25, 150, 0);
+  abandon_case(124, 300, 10, 35, 4, 20);
+  abandon_case(124, 64, 10, 50, 4, 0);
+  abandon_case(128, 100, 10, 58, 4, 0);
+  check(model.counters[C_PRE_ABANDONED] >= 10, $sformatf(
+        "%0d abandoned frames counted by the model", model.counters[C_PRE_ABANDONED]));
+endtask
+
+// Abandons in the decision step of W1, so that the SMD-S header never reaches the line
+task automatic test_abandon_header();
+  preempt_on();
+  set_start_words(2, 31);
+  abandon_case(100, 64, -1, 1, 4, 0);
+  abandon_case(124, 300, -1, 1, 4, 10);
+  abandon_case(64, 64, -1, 1, 150, 0);
+  check(model.counters[C_PRE_ABANDONED] == 3, $sformatf(
+        "%0d abandoned frames counted by the model", model.counters[C_PRE_ABANDONED]));
+endtask
+
 // MT2: the continuation goes before a second preemptable frame already offered
 task automatic test_mt2();
   txtb_frame first = new_frame(PRE, 1200);
@@ -1079,6 +1221,8 @@ task automatic run_test(input string name);
     "respond_kept": test_respond_kept();
     "verify_expiry_edge": test_verify_expiry_edge();
     "link": test_link();
+    "abandon_flush": test_abandon_flush();
+    "abandon_header": test_abandon_header();
     "mt2": test_mt2();
     "mt3": test_mt3();
     "mt4": test_mt4();
