@@ -1,10 +1,6 @@
 # Layout settings that both blocks share, included by syn/pnr/<block>.mk
 
-PROJECT_ROOT := $(realpath $(PNR_CONFIG_DIR)/../..)
-
 export PLATFORM = asap7
-export SDC_FILE = $(PROJECT_ROOT)/syn/$(DESIGN_NAME).sdc
-export SYNTH_NETLIST_FILES ?= $(PROJECT_ROOT)/build/syn/$(DESIGN_NAME).v
 
 # Corners
 # Setup and hold are checked at both corners, SS 0.63 V 100 C and FF 0.77 V
@@ -15,8 +11,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
+# The core is sized for 45% of the synthesized cell area. Hold buffers, the
+# resizer's changes and the clock and reset trees bring the routed cell area
+# to about half the core in both blocks.
+export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.62
 
 # Reset timing
 # The flow reads the constraints with the data-only exception of synthesis,

@@ -1,14 +1,12 @@
 # Layout of mms_rx in ASAP7 from the synthesized netlist
 
 PNR_CONFIG_DIR := $(realpath $(dir $(lastword $(MAKEFILE_LIST))))
+PROJECT_ROOT := $(realpath $(PNR_CONFIG_DIR)/../..)
 
 export DESIGN_NAME = mms_rx
 
-# Floorplan
-# The core is sized for 45% of the synthesized cell area. Hold repair adds
-# about 40% to that area at the current constraints, and the reset and clock
-# trees need room as well.
-export CORE_UTILIZATION = 45
-export PLACE_DENSITY = 0.62
+# Netlist and constraints
+export SYNTH_NETLIST_FILES ?= $(PROJECT_ROOT)/build/syn/mms_rx.v
+export SDC_FILE = $(PROJECT_ROOT)/syn/mms_rx.sdc
 
 include $(PNR_CONFIG_DIR)/common.mk

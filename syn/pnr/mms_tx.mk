@@ -1,12 +1,12 @@
 # Layout of mms_tx in ASAP7 from the synthesized netlist
 
 PNR_CONFIG_DIR := $(realpath $(dir $(lastword $(MAKEFILE_LIST))))
+PROJECT_ROOT := $(realpath $(PNR_CONFIG_DIR)/../..)
 
 export DESIGN_NAME = mms_tx
 
-# Floorplan
-# Sized as the receive block, whose cell count and register share are close
-export CORE_UTILIZATION = 45
-export PLACE_DENSITY = 0.62
+# Netlist and constraints
+export SYNTH_NETLIST_FILES ?= $(PROJECT_ROOT)/build/syn/mms_tx.v
+export SDC_FILE = $(PROJECT_ROOT)/syn/mms_tx.sdc
 
 include $(PNR_CONFIG_DIR)/common.mk
