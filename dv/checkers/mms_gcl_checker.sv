@@ -148,6 +148,23 @@ module mms_gcl_checker (
       fired || idle
   ));
 
+  // A change from an event comes three cycles after the sampled ptp_time
+  // reached that event's time
+  a_change_at_event_time :
+  assert property (@(posedge clk) disable iff (!rst_n) gcl_gate_states != $past(
+      gcl_gate_states
+  ) || gcl_hold != $past(
+      gcl_hold
+  ) |-> $past(
+      idle
+  ) || ($past(
+      fired
+  ) && $past(
+      ptp_time, GCL_EVENT_LATENCY
+  ) >= $past(
+      fired_time
+  )));
+
   a_hold_by_operation :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       gcl_hold

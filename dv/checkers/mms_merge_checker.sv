@@ -11,10 +11,16 @@ module mms_merge_checker (
     input logic        gcl_hold,
     input logic        exp_offer,
     input logic        exp_valid,
+    input logic [31:0] exp_data,
+    input logic [ 2:0] exp_bytes,
     input logic        exp_first,
+    input logic        exp_last,
     input logic        exp_len_err,
     input logic        pre_valid,
+    input logic [31:0] pre_data,
+    input logic [ 2:0] pre_bytes,
     input logic        pre_first,
+    input logic        pre_last,
     input logic        pre_len_err,
     input logic [13:0] pre_len,
     input logic        merge_exp_pop,
@@ -30,7 +36,10 @@ module mms_merge_checker (
     input logic        merge_crc_init_t1,
     input logic        merge_verify_start,
     input logic        merge_respond_start,
-    input logic        merge_cnt_abandoned
+    input logic        merge_cnt_abandoned,
+    input logic [ 2:0] merge_state,
+    input logic [ 2:0] merge_fmt,
+    input logic        merge_breakable
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -397,6 +406,97 @@ module mms_merge_checker (
       is_data && fragment_cont && merge_last_t1 && merge_end_t1 != END_MCRC |->
       fragment_octets + 16'(merge_bytes_t1) >= 16'(MIN_FRAG_OCTETS));
 
+  // Words popped from a buffer head, in the order popped
+  function automatic logic [31:0] head_word(input logic [31:0] data, input logic [2:0] bytes,
+                                            input logic last);
+    if (!last) return data;
+    case (bytes)
+      3'd1: return {24'd0, data[7:0]};
+      3'd2: return {16'd0, data[15:0]};
+      3'd3: return {8'd0, data[23:0]};
+      default: return data;
+    endcase
+  endfunction
+
+  logic popped;
+  logic [31:0] popped_word;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      popped      <= 1'b0;
+      popped_word <= '0;
+    end else if (step) begin
+      popped <= (merge_pre_pop && pre_valid && !pre_len_err) ||
+          (merge_exp_pop && exp_valid && !exp_len_err);
+      popped_word <= merge_pre_pop ? head_word(
+          pre_data, pre_bytes, pre_last
+      ) : head_word(
+          exp_data, exp_bytes, exp_last
+      );
+    end
+  end
+
+  a_popped_word_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step && popped |-> is_data && merge_data_t1 == popped_word);
+
+  a_data_from_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) is_data && !popped |-> merge_data_t1 == '0);
+
+  // Express delay bound, in decision steps from the first offer to the pop of
+  // the first beat, which comes two steps after W0. It applies when TX_EN stays
+  // set and the mPacket on the line at the offer is not an express frame, not
+  // an SMD-E preemptable frame and not a fragment started without p_active.
+  localparam int DELAY_BASE_STEPS = 35;
+  localparam int DELAY_ADD_STEPS = 16;
+  localparam int FIRST_POP_STEPS = 2;
+  localparam logic [2:0] STATE_IDLE = 3'd0;
+  localparam logic [2:0] FMT_START = 3'd2;
+  localparam logic [2:0] FMT_CONT = 3'd3;
+  localparam logic [2:0] FMT_VERIFY = 3'd4;
+  localparam logic [2:0] FMT_RESPOND = 3'd5;
+
+  logic [1:0] packet_add;
+  logic express_waiting;
+  logic express_qualified;
+  int express_steps;
+  int express_bound;
+  logic express_offered;
+  logic on_line_ok;
+  logic [1:0] on_line_add;
+
+  assign express_offered = exp_offer && exp_valid && exp_first && !exp_len_err;
+  assign on_line_ok = merge_state == STATE_IDLE || merge_fmt == FMT_VERIFY ||
+      merge_fmt == FMT_RESPOND || ((merge_fmt == FMT_START || merge_fmt == FMT_CONT) &&
+      merge_breakable);
+  assign on_line_add = is_hdr0 ? add_step1 : packet_add;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_add        <= 2'd0;
+      express_waiting   <= 1'b0;
+      express_qualified <= 1'b0;
+      express_steps     <= 0;
+      express_bound     <= 0;
+    end else if (step) begin
+      if (is_hdr0) packet_add <= add_step1;
+      if (express_waiting) begin
+        if (merge_exp_pop || merge_exp_flush) express_waiting <= 1'b0;
+        express_steps <= express_steps + 1;
+        if (!cfg_tx_en) express_qualified <= 1'b0;
+      end else if (express_offered) begin
+        express_waiting <= 1'b1;
+        express_qualified <= cfg_tx_en && on_line_ok;
+        express_steps <= 1;
+        express_bound <= DELAY_BASE_STEPS + DELAY_ADD_STEPS * int'(on_line_add) + FIRST_POP_STEPS;
+      end
+    end
+  end
+
+  a_express_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step && express_waiting && express_qualified |-> express_steps <= express_bound);
+
   // Only fragments use the preemptable run, and only SMD-S starts it
   a_crc_run :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -416,10 +516,16 @@ bind mms_merge mms_merge_checker u_merge_checker (
     .gcl_hold           (gcl_hold),
     .exp_offer          (exp_offer),
     .exp_valid          (exp_valid),
+    .exp_data           (exp_data),
+    .exp_bytes          (exp_bytes),
     .exp_first          (exp_first),
+    .exp_last           (exp_last),
     .exp_len_err        (exp_len_err),
     .pre_valid          (pre_valid),
+    .pre_data           (pre_data),
+    .pre_bytes          (pre_bytes),
     .pre_first          (pre_first),
+    .pre_last           (pre_last),
     .pre_len_err        (pre_len_err),
     .pre_len            (pre_len),
     .merge_exp_pop      (merge_exp_pop),
@@ -435,5 +541,8 @@ bind mms_merge mms_merge_checker u_merge_checker (
     .merge_crc_init_t1  (merge_crc_init_t1),
     .merge_verify_start (merge_verify_start),
     .merge_respond_start(merge_respond_start),
-    .merge_cnt_abandoned(merge_cnt_abandoned)
+    .merge_cnt_abandoned(merge_cnt_abandoned),
+    .merge_state        (merge_state),
+    .merge_fmt          (merge_fmt),
+    .merge_breakable    (merge_breakable)
 );
