@@ -811,9 +811,13 @@ Timing
 The clock is 3.2 ns at the ASAP7 slow corner, and the constraints give the
 neighbouring blocks 30% of the period on every port, so a path from an input
 has about 2.2 ns. The slacks below are from one run of ``make synth`` with
-``SYN_TOP=mms_tx``, which met timing with a worst setup slack of 72.4 ps, and
-19.0 ps in its estimate with wires, clock tree and port buffers. A path that
-is not among the 40 worst endpoints that the run lists had at least 157.3 ps.
+``SYN_TOP=mms_tx`` before the last changes to mms_gcl and mms_merge. It met
+timing with a worst setup slack of 72.4 ps, and 19.0 ps in its estimate with
+wires, clock tree and port buffers. A path that is not among the 40 worst
+endpoints that the run lists had at least 157.3 ps. On the current RTL the
+synthesis step of ``make pnr SYN_TOP=mms_tx`` gives a worst slack of 64.7 ps,
+in the start-time unit's remainder step, and the routed design has +770 ps at
+the slow corner, so none of these paths limits the block after layout.
 
 .. list-table::
    :header-rows: 1
