@@ -186,6 +186,10 @@ module mms_merge_checker (
 
       if (is_hdr0) packet <= P_HDR;
 
+      // Only link loss ends an mPacket in place of W1, and only a fragment's.
+      // Without a preempted frame it was an SMD-S, whose count has advanced.
+      if (packet == P_HDR && is_end && !frame_preempted) frame_count <= frame_count + 2'd1;
+
       if (is_hdr1) begin
         packet             <= P_BODY;
         fragment           <= is_s_header || is_c_header;

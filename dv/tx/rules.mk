@@ -69,13 +69,6 @@ $(eval $(call txtb_test,mt5,mt5,185,))
 $(eval $(call txtb_test,mt6,mt6,186,))
 $(eval $(call txtb_test,mt7,mt7,187,))
 
-# Known issue: in test-tx-abandon-header the testbench's own checks pass, but
-# the merge checker's a_smd_s_count fires at every SMD-S after a frame that was
-# abandoned in the decision step of its W1. The block advances the frame count
-# for that start, which the line monitor accepts, while the checker counts only
-# the SMD-S headers that reach the line.
-KNOWN_FAIL += test-tx-abandon-header
-
 # The same testbench in Verilator, for line and branch coverage
 TXTB_VERILATOR_FLAGS ?=
 TXTB_VERILATOR_DIR := $(TXTB_BUILD)/verilator
