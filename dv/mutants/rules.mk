@@ -8,7 +8,7 @@ MUTANT_JOBS ?= 4
 
 # Units whose rows run in `make mutants`, from each block's table
 MUTANT_UNITS ?= mms_rxin mms_smd mms_crc mms_asm mms_exp mms_obuf mms_regs
-MUTANT_TX_UNITS ?= mms_verify mms_txcrc mms_txregs
+MUTANT_TX_UNITS ?= mms_txq mms_verify mms_gcl mms_merge mms_txcrc mms_txenc mms_txregs
 
 TEST_PREREQS += $(MUTANT_DPI)
 CLEAN_DIRS += $(MUTANT_BUILD)
