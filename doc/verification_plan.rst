@@ -422,14 +422,33 @@ the pending wait is checked in simulation only.
 Coverage
 ========
 
-``make coverage`` runs every top-level test and both unit testbenches in
-Verilator, merges line and branch coverage of the RTL, and counts the
-testbench's cover points (the covergroup bins and the cover properties of the
-bound checkers). The one RTL exclusion is mms_crc's matrix-building function,
-which runs only at elaboration (``dv/coverage/exclusions.txt``). The target
-fails when a run fails, when lines or branches fall below 90%, or when a
-reachable cover-point bin is not hit. An ignored or illegal bin without a
-reason on its line, and an illegal bin that is hit, fail it too.
+``make coverage`` measures line and branch coverage of the RTL in Verilator,
+together with the cover points of the testbenches. Each testbench is built with
+``--coverage-line`` and ``--coverage-user``, every test target of both blocks
+runs with the seed and plusargs of its make target, and the runs are merged.
+Verilator's random register reset, seeded with the test's seed, stands in for
+the simulator's random start state.
+
+The figures are kept per block, and each block must reach the target alone. A
+point in a unit that both blocks use (the reset synchronizer, the RAM wrapper
+and the CRC include) counts for the block whose instance holds it. In the
+loopback testbench Verilator merges the instance names of the two blocks'
+shared units, so those six points can't be placed. The report lists them and
+leaves them out, and the same units count in each block's own testbench.
+
+The target fails when a run fails, when the lines or branches of either block
+fall below 90%, or when a reachable cover-point bin is not hit. A run that is a
+listed known issue is reported and not counted. An ignored or illegal bin
+without a reason on its line, and an illegal bin that is hit, fail the target
+too. The one RTL exclusion is the matrix-building function of the CRC include,
+which runs only at elaboration (``dv/coverage/exclusions.txt``). Both blocks
+include it.
+
+Receive block
+-------------
+
+The receive figures come from every top-level test of ``mms_tb``, both unit
+testbenches and the two receivers of the loopback testbench.
 
 .. list-table::
    :header-rows: 1
@@ -450,6 +469,106 @@ reason on its line, and an illegal bin that is hit, fail it too.
 
 The two branches not reached are the length saturation of an mPacket longer
 than 65,535 octets in mms_crc.
+
+Transmit block
+--------------
+
+The transmit figures come from every test of ``mms_txtb`` in
+``dv/tx/rules.mk`` and ``dv/tx/gate.mk`` and from the two transmitters of the
+loopback testbench. The covergroups are in ``dv/tx/mms_txtb_cover.sv``, which
+binds itself into every mms_tx and is compiled only into the coverage builds.
+They sample what the block decides at each step (the merge state and mPacket
+format, the requests that are ready, the break word, the deficit idle count and
+the line word), the gate engine's events and commits, and the input buffers'
+writes. The line monitor and the model check those events, and the covergroups
+count which of them occurred. Like the receive covergroups they use plain
+crosses only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - covergroup
+     - bins
+   * - ``cg_tx_mpacket``
+     - the mPacket started: express, preemptable frame sent whole (SMD-E),
+       SMD-S, SMD-C, verify and respond
+   * - ``cg_tx_break``
+     - a break at exactly the minimum fragment (60 + 64 x addFragSize
+       octets) or later, at the last word that leaves 60 octets for the tail
+       or earlier, and each addFragSize crossed with the two sizes
+   * - ``cg_tx_priority``
+     - requests that meet at one decision: express with respond, with verify,
+       with a continuation and with a new preemptable frame, and respond with
+       verify
+   * - ``cg_tx_hold``
+     - hold asserted and released in each merge state (idle, header, data,
+       verify or respond body, trailer, terminate)
+   * - ``cg_tx_verify``
+     - each of the 11 status changes the verify process can make
+   * - ``cg_tx_client``
+     - underrun, a length error whose last beat comes early, one whose last
+       beat comes late, and a client abort, each on both classes
+   * - ``cg_tx_gate``
+     - the operation of each gate event (SetGateStates, Set-And-Hold-MAC,
+       Set-And-Release-MAC) crossed with its source (entry end, cycle start,
+       list switch), an entry cut by the cycle end, and a switch to a first
+       list and over a running one
+   * - ``cg_tx_base``
+     - a commit with its base time ahead, and one with a past base time that
+       is moved forward
+   * - ``cg_tx_terminate``
+     - a terminate in each lane
+   * - ``cg_tx_deficit``
+     - each deficit idle count value (0 to 3) at an mPacket start
+
+The cover properties of the transmit checkers (mms_txq, mms_txregs and
+mms_verify) count as well. No transmit bin is ignored, since every one can be
+reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - measure
+     - target
+     - measured (``make coverage``)
+   * - RTL lines
+     - 90%
+     - 516 of 516 (100%)
+   * - RTL branches
+     - 90%
+     - 340 of 344 (98.8%)
+   * - cover-point bins
+     - every reachable bin
+     - 110 of 118 (96 of 104 covergroup bins and the 14 checker cover properties), none ignored
+
+The four branches not reached are in mms_merge. Three belong to a fragment
+abandoned in the step of its second header word, when ``link_up`` falls there.
+``test-tx-abandon-header`` drives that case, but it fails as a listed known
+issue and its run stops at the assertion before any coverage is written. The
+fourth is a client abort on a short frame whose last beat is its 15th word (57
+to 59 octets).
+
+Eight reachable bins are not hit yet, so ``make coverage`` fails until tests
+reach them. Each needs a short directed case:
+
+* hold released in the header, trailer and terminate steps of an mPacket: a
+  Set-And-Release-MAC event swept across the first and last words of an
+  express frame sent under hold (at 2.5 Gb/s each step lasts four cycles);
+* hold released inside a verify or respond mPacket: Set-And-Hold-MAC while a
+  verify is on the line, then Set-And-Release-MAC one 64 ns entry later at
+  5 Gb/s, well inside the 15 steps of its body;
+* respond meeting verify: a ``vr_verify_rcvd`` pulse while the block's own
+  verify waits under hold, so that both are ready when hold is released;
+* verify status from succeeded to initial, and from failed to initial:
+  ``link_up`` falling after verification has succeeded, and after it has
+  failed;
+* verify status from failed to disabled: ``PRE_EN`` cleared after verification
+  has failed.
+
+With ``make -j8 coverage`` on the 8-core CI machine the target took 400 s, of
+which 131 s were test runs and the rest the five builds.
 
 Mutation testing
 ================

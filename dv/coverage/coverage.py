@@ -2,6 +2,7 @@
 """Runs the Verilator tests with coverage and reports the RTL's lines, branches and cover points."""
 
 import argparse
+import fnmatch
 import functools
 import os
 import re
@@ -12,7 +13,6 @@ from collections import defaultdict
 from concurrent.futures import ThreadPoolExecutor
 
 SUMMARY = re.compile(r"^(\S+): (\d+) passed, (\d+) failed\s*$", re.M)
-TB_TEST = re.compile(r"^\$\(eval \$\(call tb_test,([^,]*),([^,]*),([^,]*),(.*)\)\)\s*$")
 HEADER = """RTL coverage in Verilator, all runs merged. A line is a source line inside one of
 Verilator's line points (a procedural block, a branch body or a case item), and a
 branch is one arm of an if (the implicit else included) or of a ?: operator.
@@ -53,20 +53,44 @@ def run_one(name, binary, args, out, timeout):
     return why, time.time() - start
 
 
-def command_run(options):
-    # Every top-level test from random register values, as in the simulator's runs, then the units
-    runs = []
-    for line in open(options.rules):
-        match = TB_TEST.match(line.strip())
+def read_suite(spec):
+    """The runs of one test fragment: MACRO:RULES:BINARY, each call MACRO(NAME,[TEST,]SEED,PLUSARGS)."""
+    macro, rules, binary = spec.split(":")
+    call = re.compile(r"^\$\(eval \$\(call " + re.escape(macro) + r",(.*)\)\)\s*$")
+    target_name = re.compile(r"^(test-[\w-]*)\$\(1\)\s*:")
+    prefix, runs = None, []
+    for line in open(rules):
+        match = target_name.match(line.strip())
         if match:
-            name, test, seed, plusargs = (field.strip() for field in match.groups())
-            runs.append((f"top-{name}", f"test-top-{name}", options.top,
-                         [f"+test={test}", f"+name=top-{name}", f"+seed={seed}", "+verilator+rand+reset+2",
-                          f"+verilator+seed+{seed}"] + plusargs.split()))
-        elif "call tb_test," in line and not line.lstrip().startswith("#"):
-            sys.exit(f"coverage: cannot read this test of {options.rules}: {line.strip()}")
-    if not runs:
-        sys.exit(f"coverage: no tb_test call found in {options.rules}")
+            prefix = match.group(1)
+        match = call.match(line.strip())
+        if match:
+            fields = [field.strip() for field in match.group(1).split(",")]
+            if len(fields) == 4:
+                name, test, seed, plusargs = fields
+            elif len(fields) == 3:
+                (name, seed, plusargs), test = fields, None
+            else:
+                sys.exit(f"coverage: cannot read this test of {rules}: {line.strip()}")
+            runs.append([name, test, seed, plusargs])
+        elif f"call {macro}," in line and not line.lstrip().startswith("#"):
+            sys.exit(f"coverage: cannot read this test of {rules}: {line.strip()}")
+    if not runs or prefix is None:
+        sys.exit(f"coverage: no {macro} test or target found in {rules}")
+
+    # Every run from random register values, as in the simulator's runs
+    result = []
+    for name, test, seed, plusargs in runs:
+        target = f"{prefix}{name}"
+        result.append((target[len("test-"):], target, binary,
+                       ([f"+test={test}"] if test else []) +
+                       [f"+name={target[len('test-'):]}", f"+seed={seed}", "+verilator+rand+reset+2",
+                        f"+verilator+seed+{seed}"] + plusargs.split()))
+    return result
+
+
+def command_run(options):
+    runs = [run for spec in options.suite for run in read_suite(spec)]
     for spec in options.unit:
         name, target, binary, *args = spec.split(":")
         runs.append((name, target, binary, " ".join(args).split()))
@@ -90,8 +114,47 @@ def command_run(options):
     return 1 if counts["failed"] else 0
 
 
-def read_points(path):
-    """Every point summed over the instances that share its source location."""
+def read_filelist(path):
+    """The source files a Verilator file list names, nested lists included."""
+    names = set()
+    for line in open(path):
+        words = line.split()
+        if words[:1] == ["-f"]:
+            names |= read_filelist(words[1])
+        elif words and not words[0].startswith(("+", "-", "//")):
+            names.add(words[0])
+    return names
+
+
+def read_blocks(specs):
+    """Each block as NAME:HIERARCHY_GLOBS:FILE_LISTS:COVERGROUP_FILE_GLOBS, items separated by commas."""
+    blocks = []
+    for spec in specs:
+        name, hierarchy, lists, groups = spec.split(":")
+        files = set().union(*(read_filelist(path) for path in lists.split(",")))
+        blocks.append((name, hierarchy.split(","), files, groups.split(",")))
+    return blocks
+
+
+def block_of(blocks, point):
+    """The block of a point. A covergroup bin goes by its file. An RTL point or a cover
+    property goes by its instance, or by its file where Verilator has merged the names of
+    instances in both blocks. A shared file's point in such an instance belongs to none."""
+    name = point.get("f", "")
+    if point["point_kind"] == "v_covergroup":
+        return next((block for block, _, _, globs in blocks if any(fnmatch.fnmatch(name, glob) for glob in globs)), "")
+    by_instance = [block for block, hierarchy, _, _ in blocks
+                   if any(fnmatch.fnmatch(point.get("h", ""), glob) for glob in hierarchy)]
+    by_file = [block for block, _, files, _ in blocks if name in files]
+    if len(by_instance) == 1:
+        return by_instance[0]
+    if len(by_file) == 1:
+        return by_file[0]
+    return "shared" if len(by_file) > 1 else ""
+
+
+def read_points(path, blocks):
+    """Every point summed over the instances of one block that share its source location."""
     points = {}
     for line in open(path, errors="replace"):
         match = re.match(r"C '(.*)' (\d+)\s*$", line)
@@ -99,10 +162,12 @@ def read_points(path):
             sys.exit(f"coverage: cannot read this line of {path}: {line.strip()[:120]}")
         if match:
             fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
-            kind = fields.get("page", "").split("/")[0]
-            key = (kind, fields["h"]) if kind == "v_covergroup" else \
-                (kind, fields.get("f"), int(fields.get("l", 0)), fields.get("n"), fields.get("o"))
-            points.setdefault(key, dict(fields, point_kind=kind, count=0))["count"] += int(match.group(2))
+            fields["point_kind"] = fields.get("page", "").split("/")[0]
+            fields["block"] = block_of(blocks, fields)
+            key = (fields["point_kind"], fields["h"]) if fields["point_kind"] == "v_covergroup" else \
+                (fields["point_kind"], fields["block"], fields.get("f"), int(fields.get("l", 0)),
+                 fields.get("n"), fields.get("o"))
+            points.setdefault(key, dict(fields, count=0))["count"] += int(match.group(2))
     return list(points.values())
 
 
@@ -143,82 +208,109 @@ def percent(hit, total):
 
 
 def command_report(options):
-    points = read_points(options.data)
+    blocks = read_blocks(options.block)
+    points = read_points(options.data, blocks)
     ranges = read_exclusions(options.exclusions)
 
-    # RTL lines and branches outside the exclusions, and cover-point bins by group
+    # RTL lines and branches outside the exclusions, per block, and cover-point bins by group
     lines, branches, missed = defaultdict(dict), defaultdict(lambda: [0, 0]), set()
-    groups, left_out = defaultdict(list), []
+    groups, left_out, unplaced, shared = defaultdict(list), [], set(), defaultdict(int)
     for point in points:
-        name, kind, count = point.get("f", ""), point["point_kind"], point["count"]
-        if kind in ("v_line", "v_branch") and name.startswith(options.rtl):
+        name, kind, count, block = point.get("f", ""), point["point_kind"], point["count"], point["block"]
+        if kind in ("v_line", "v_branch", "v_user", "v_covergroup") and not block and \
+                (name.startswith(options.rtl) or kind in ("v_user", "v_covergroup")):
+            unplaced.add(f"{name} ({point.get('h', '')})")
+        if block == "shared":
+            shared[name, point.get("h", "")] += 1
+        elif kind in ("v_line", "v_branch") and name.startswith(options.rtl):
             line = int(point["l"])
             if excluded(ranges, name, line):
                 continue
             if kind == "v_branch":
-                branches[name][0] += 1
-                branches[name][1] += count > 0
+                branches[block, name][0] += 1
+                branches[block, name][1] += count > 0
             for low, _, high in (part.partition("-") for part in point.get("S", str(line)).split(",")
                                  if part and kind == "v_line"):
                 for number in range(int(low), int(high or low) + 1):
                     if not excluded(ranges, name, number, tally=False):
-                        lines[name][number] = lines[name].get(number, False) or count > 0
+                        lines[block, name][number] = lines[block, name].get(number, False) or count > 0
             if not count:
-                missed.add((name, line, kind[2:], point.get("o", "")))
+                missed.add((block, name, line, kind[2:], point.get("o", "")))
         elif kind == "v_covergroup" and point.get("bin_type"):
             # An ignored or illegal bin gives its reason in a comment on its line
             text, line = source(name), int(point.get("l", 0))
             reason = text[line - 1].split("//", 1)[1].strip() if 0 < line <= len(text) and "//" in text[line - 1] else ""
-            left_out.append((point["h"], point["bin_type"], count, reason, f"{name}:{line}"))
+            left_out.append((block, point["h"], point["bin_type"], count, reason, f"{name}:{line}"))
         elif kind == "v_covergroup":
-            groups[point["h"].rsplit(".", 1)[0]].append((point["h"].rsplit(".", 1)[1], count))
+            groups[block, point["h"].rsplit(".", 1)[0]].append((point["h"].rsplit(".", 1)[1], count))
         elif kind == "v_user":
-            groups[os.path.basename(name).replace(".sv", "")].append((point.get("o", ""), count))
+            groups[block, os.path.basename(name).replace(".sv", "")].append((point.get("o", ""), count))
 
     print(HEADER)
-    print(f"{'file':32} {'lines':>16} {'branches':>16}")
-    totals = [0, 0, 0, 0]
-    for name in sorted(set(lines) | set(branches)) + [None]:
-        figures = [sum(lines[name].values()), len(lines[name]), branches[name][1], branches[name][0]] if name else totals
-        totals = [total + figure for total, figure in zip(totals, figures)] if name else totals
-        print(f"{name or 'total':32} {figures[0]:4}/{figures[1]:<4} {percent(figures[0], figures[1])}"
-              f" {figures[2]:4}/{figures[3]:<4} {percent(figures[2], figures[3])}")
+    totals = {}
+    for block, *_ in blocks:
+        print(f"Block {block}\n{'file':32} {'lines':>16} {'branches':>16}")
+        total = [0, 0, 0, 0]
+        for key in sorted(key for key in set(lines) | set(branches) if key[0] == block):
+            figures = [sum(lines[key].values()), len(lines[key]), branches[key][1], branches[key][0]]
+            total = [sum(pair) for pair in zip(total, figures)]
+            print(f"{key[1]:32} {figures[0]:4}/{figures[1]:<4} {percent(figures[0], figures[1])}"
+                  f" {figures[2]:4}/{figures[3]:<4} {percent(figures[2], figures[3])}")
+        print(f"{'total':32} {total[0]:4}/{total[1]:<4} {percent(total[0], total[1])}"
+              f" {total[2]:4}/{total[3]:<4} {percent(total[2], total[3])}\n")
+        totals[block] = total
+    print("Points of shared units in instances that Verilator merged across both blocks, which")
+    print("no block can claim. The same units count in each block's own testbench.")
+    for (name, hierarchy), count in sorted(shared.items()):
+        print(f"  {name} ({hierarchy}): {count} points")
+    if not shared:
+        print("  none")
     print("\nExclusions")
     for name, first, last, reason, count in ranges:
         print(f"  {name}:{first}-{last} ({count} points): {reason}")
     print("\nPoints never reached")
-    for name, line, kind, label in sorted(missed):
-        print(f"  {name}:{line} {kind} {label}: {source(name)[line - 1].strip()[:80]}")
+    for block, name, line, kind, label in sorted(missed):
+        print(f"  {block} {name}:{line} {kind} {label}: {source(name)[line - 1].strip()[:80]}")
+    if not missed:
+        print("  none")
 
-    print("\nCover points of the testbench")
-    for bin_name, bin_type, count, reason, place in left_out:
+    print("\nCover points of the testbenches")
+    for _, bin_name, bin_type, count, reason, place in left_out:
         if not reason:
             fail(f"coverage: {bin_type} bin {bin_name} has no reason at {place}")
         if bin_type == "illegal" and count:
             fail(f"coverage: illegal bin {bin_name} was hit {count} times")
-    for group, bins in groups.items():
-        holes = sorted(name for name, count in bins if count == 0)
-        print(f"  {group}: {len(bins) - len(holes)} of {len(bins)} reachable bins hit")
-        if holes:
-            print(f"    not hit: {', '.join(holes)}")
-    if not groups:
-        fail("  none found in the data")
-    reachable = sum(len(bins) for bins in groups.values())
-    holes = sum(count == 0 for bins in groups.values() for _, count in bins)
-    print(f"  {reachable - holes} of {reachable} reachable bins hit")
-    print("\nBins left out of the cover-point target")
-    for bin_name, bin_type, count, reason, _ in left_out:
-        print(f"  {bin_name} ({bin_type}, sampled {count} times): {reason or 'no reason given'}")
+    holes = 0
+    for block, *_ in blocks:
+        bins_of = {group: bins for (owner, group), bins in groups.items() if owner == block}
+        for group, bins in sorted(bins_of.items()):
+            missing = sorted(name for name, count in bins if count == 0)
+            print(f"  {block} {group}: {len(bins) - len(missing)} of {len(bins)} reachable bins hit")
+            if missing:
+                print(f"    not hit: {', '.join(missing)}")
+        reachable = sum(len(bins) for bins in bins_of.values())
+        missing = sum(count == 0 for bins in bins_of.values() for _, count in bins)
+        ignored = sum(entry[0] == block for entry in left_out)
+        print(f"  {block}: {reachable - missing} of {reachable} reachable bins hit, {ignored} bins left out\n")
+        holes += missing
+        if not bins_of:
+            fail(f"coverage: no cover points of block {block} in the data")
+    print("Bins left out of the cover-point target")
+    for block, bin_name, bin_type, count, reason, _ in sorted(left_out):
+        print(f"  {block} {bin_name} ({bin_type}, sampled {count} times): {reason or 'no reason given'}")
     if not left_out:
         print("  none")
 
+    for where in sorted(unplaced):
+        fail(f"coverage: point in no block: {where}")
     if holes:
         fail(f"coverage: {holes} reachable cover-point bins not hit")
-    if not totals[1] or not totals[3]:
-        fail("\ncoverage: no RTL points in the data")
-    for label, hit, total in (("lines", totals[0], totals[1]), ("branches", totals[2], totals[3])):
-        if total and 100.0 * hit / total < options.threshold:
-            fail(f"coverage: RTL {label} {100.0 * hit / total:.1f}% is below {options.threshold}%")
+    for block, total in totals.items():
+        if not total[1] or not total[3]:
+            fail(f"coverage: no RTL points of block {block} in the data")
+        for label, hit, count in (("lines", total[0], total[1]), ("branches", total[2], total[3])):
+            if count and 100.0 * hit / count < options.threshold:
+                fail(f"coverage: {block} RTL {label} {100.0 * hit / count:.1f}% is below {options.threshold}%")
     for name, first, last, reason, count in ranges:
         if count == 0:
             fail(f"coverage: exclusion {name}:{first}-{last} matches no point")
@@ -228,8 +320,7 @@ def command_report(options):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("command", choices=("run", "report"))
-    parser.add_argument("--top")
-    parser.add_argument("--rules")
+    parser.add_argument("--suite", action="append", default=[], help="MACRO:RULES:BINARY")
     parser.add_argument("--unit", action="append", default=[], help="NAME:MAKE_TARGET:BINARY[:PLUSARGS]")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
@@ -238,10 +329,14 @@ def main():
     parser.add_argument("--data", default="build/coverage/merged.dat")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--rtl", default="rtl/")
+    parser.add_argument("--block", action="append", default=[],
+                        help="NAME:HIERARCHY_GLOBS:FILE_LISTS:COVERGROUP_FILE_GLOBS, measured against the threshold alone")
     parser.add_argument("--threshold", type=float, default=90.0)
     options = parser.parse_args()
-    if options.command == "run" and not (options.top and options.rules):
-        parser.error("run needs --top and --rules")
+    if options.command == "run" and not options.suite:
+        parser.error("run needs --suite")
+    if options.command == "report" and not options.block:
+        parser.error("report needs --block")
     sys.exit(command_run(options) if options.command == "run" else command_report(options))
 
 

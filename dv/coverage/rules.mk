@@ -1,4 +1,4 @@
-# Line and branch coverage of the RTL and the testbench's cover points, measured in Verilator
+# Line and branch coverage of both blocks' RTL and the testbenches' cover points, measured in Verilator
 
 COV_DIR := build/coverage
 COV_JOBS ?= $(shell nproc)
@@ -14,6 +14,11 @@ COV_TOP_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tb/model/*)
 COV_TOP := $(COV_DIR)/top/mms_tb
 COV_CRC := $(COV_DIR)/crc/tb_mms_crc
 COV_ASM := $(COV_DIR)/asm/tb_mms_asm
+COV_TXTB := $(COV_DIR)/txtb/mms_txtb
+COV_TXLB := $(COV_DIR)/txlb/mms_txlb
+COV_TX_COVER := dv/tx/mms_txtb_cover.sv
+COV_TX_SOURCES := $(wildcard dv/tx/*.sv dv/tx/*.svh dv/tx/*.f dv/tx/model/* dv/tb/dpi/*.c)
+COV_TXLB_SOURCES := $(wildcard dv/tx/loopback/*.sv dv/tx/loopback/*.f dv/tb/*.sv dv/tb/*.svh)
 CRC_SEED ?= 1
 ASM_SEEDS ?= 1 2 3
 
@@ -28,11 +33,11 @@ $(COV_DPI): $(wildcard dv/tb/dpi/*.c) sw/include/mms_rx_regs.h
 	@mkdir -p $(COV_DIR)
 	gcc -O2 -fPIC -shared -I$(COV_VLTSTD) -Isw/include -o $@ $(wildcard dv/tb/dpi/*.c) -lz
 
-# $(call cov_build,FOLDER,TOP,FILELIST,SLOW_MODULE): verilate, then compile in parallel,
-# with SLOW_MODULE's own code at -O0
+# $(call cov_build,FOLDER,TOP,FILELIST,SLOW_MODULE[,MORE_ARGUMENTS]): verilate, then compile
+# in parallel, with SLOW_MODULE's own code at -O0
 define cov_build
 	rm -rf $(1)
-	$(COV_VERILATE) --top-module $(2) -f $(3) --Mdir $(1) -o $(2)
+	$(COV_VERILATE) --top-module $(2) -f $(3) $(5) --Mdir $(1) -o $(2)
 	$(MAKE) --no-print-directory -C $(1) -j$(COV_JOBS) -f $(CURDIR)/dv/coverage/build.mk \
 	  VM_PREFIX=V$(2) COV_SLOW_MODULE=$(4) > $(1).log 2>&1 || { tail -n 30 $(1).log; exit 1; }
 endef
@@ -46,16 +51,33 @@ $(COV_CRC): $(COV_DPI) $(COV_SOURCES) $(wildcard dv/unit/crc/*)
 $(COV_ASM): $(COV_DPI) $(COV_SOURCES) $(wildcard dv/unit/asm/*)
 	$(call cov_build,$(COV_DIR)/asm,tb_mms_asm,dv/unit/asm/asm.f,)
 
-.PHONY: coverage coverage-build
-coverage-build: $(COV_TOP) $(COV_CRC) $(COV_ASM)
+# The transmit cover points are bound into every mms_tx, so both benches that hold one take them
+$(COV_TXTB): $(COV_DPI) $(COV_SOURCES) $(COV_TX_SOURCES)
+	$(call cov_build,$(COV_DIR)/txtb,mms_txtb,dv/tx/top.f,mms_txtb,$(COV_TX_COVER))
 
-# Every top-level run listed in dv/tb/rules.mk, and the unit tests with the seeds
-# their own targets use. A failed run, a total below the threshold, or a cover-point
-# bin that is not hit and not left out with a reason fails.
+# Both blocks' file lists name the library units, so the loopback reads them twice
+$(COV_TXLB): $(COV_DPI) $(COV_SOURCES) $(COV_TX_SOURCES) $(COV_TXLB_SOURCES)
+	$(call cov_build,$(COV_DIR)/txlb,mms_txlb,dv/tx/loopback/mms_txlb.f,mms_txlb,-Wno-MODDUP $(COV_TX_COVER))
+
+# Each block's RTL points go by the hierarchy of their instance, because both
+# blocks share the library units and the CRC include, or by their file where
+# Verilator has merged instance names across blocks. Covergroups go by their file.
+COV_BLOCK_RX := rx:mms_tb.u_dut.*,tb_mms_crc.*,tb_mms_asm.*,mms_txlb.*.u_rx.*:rtl/mms_rx.f,dv/checkers/checkers.f:dv/tb/*
+COV_BLOCK_TX := tx:mms_txtb.u_dut.*,mms_txlb.*.u_tx.*:rtl/mms_tx.f,dv/checkers/tx_checkers.f:dv/tx/*
+
+.PHONY: coverage coverage-build
+coverage-build: $(COV_TOP) $(COV_CRC) $(COV_ASM) $(COV_TXTB) $(COV_TXLB)
+
+# Every top-level run of both blocks and the loopback, as their make targets run
+# them, and the unit tests with the seeds their own targets use. A failed run, a
+# block's total below the threshold, or a cover-point bin that is not hit and not
+# left out with a reason fails.
 coverage: coverage-build
 	@rm -rf $(COV_DIR)/data $(COV_DIR)/logs
 	@status=0; \
-	python3 $(COV_SCRIPT) run --top $(COV_TOP) --rules dv/tb/rules.mk --out $(COV_DIR) \
+	python3 $(COV_SCRIPT) run --out $(COV_DIR) --suite tb_test:dv/tb/rules.mk:$(COV_TOP) \
+	  --suite txtb_test:dv/tx/rules.mk:$(COV_TXTB) --suite txgate_test:dv/tx/gate.mk:$(COV_TXTB) \
+	  --suite txlb_test:dv/tx/loopback/rules.mk:$(COV_TXLB) \
 	  --jobs $(COV_JOBS) --timeout $(TEST_TIMEOUT) --known-fail "$(KNOWN_FAIL)" \
 	  --unit crc:test-crc:$(COV_CRC):+verilator+seed+$(CRC_SEED) \
 	  $(foreach seed,$(ASM_SEEDS),--unit asm-$(seed):test-asm:$(COV_ASM):+seed=$(seed):+verilator+seed+$(seed)) \
@@ -64,6 +86,7 @@ coverage: coverage-build
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
 	  > /dev/null || status=1; \
 	python3 $(COV_SCRIPT) report --data $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
-	  --threshold $(COV_THRESHOLD) | tee $(COV_DIR)/report.txt; \
+	  --threshold $(COV_THRESHOLD) --block "$(COV_BLOCK_RX)" --block "$(COV_BLOCK_TX)" \
+	  | tee $(COV_DIR)/report.txt; \
 	[ $${PIPESTATUS[0]} -eq 0 ] || status=1; \
 	exit $$status
