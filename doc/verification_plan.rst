@@ -438,7 +438,8 @@ leaves them out, and the same units count in each block's own testbench.
 
 The target fails when a run fails, when the lines or branches of either block
 fall below 90%, or when a reachable cover-point bin is not hit. A run that is a
-listed known issue is reported and not counted. An ignored or illegal bin
+listed known issue is reported and does not fail the target. Only passing runs
+are merged. An ignored or illegal bin
 without a reason on its line, and an illegal bin that is hit, fail the target
 too. The one RTL exclusion is the matrix-building function of the CRC include,
 which runs only at elaboration (``dv/coverage/exclusions.txt``). Both blocks
@@ -538,37 +539,37 @@ reached.
      - 516 of 516 (100%)
    * - RTL branches
      - 90%
-     - 340 of 344 (98.8%)
+     - 342 of 344 (99.4%)
    * - cover-point bins
      - every reachable bin
      - 110 of 118 (96 of 104 covergroup bins and the 14 checker cover properties), none ignored
 
-The four branches not reached are in mms_merge. Three belong to a fragment
-abandoned in the step of its second header word, when ``link_up`` falls there.
-``test-tx-abandon-header`` drives that case, but it fails as a listed known
-issue and its run stops at the assertion before any coverage is written. The
-fourth is a client abort on a short frame whose last beat is its 15th word (57
-to 59 octets).
+The two branches not reached are in mms_merge. One is a continuation
+abandoned in the step of its second header word, when ``link_up`` falls there
+(``test-tx-abandon-header`` abandons an SMD-S fragment in that step). The other
+is a client abort on a short frame whose last beat is its 15th word (57 to 59
+octets).
 
 Eight reachable bins are not hit yet, so ``make coverage`` fails until tests
-reach them. Each needs a short directed case:
+reach them. Each needs a short directed case.
 
-* hold released in the header, trailer and terminate steps of an mPacket: a
-  Set-And-Release-MAC event swept across the first and last words of an
-  express frame sent under hold (at 2.5 Gb/s each step lasts four cycles);
-* hold released inside a verify or respond mPacket: Set-And-Hold-MAC while a
-  verify is on the line, then Set-And-Release-MAC one 64 ns entry later at
-  5 Gb/s, well inside the 15 steps of its body;
-* respond meeting verify: a ``vr_verify_rcvd`` pulse while the block's own
-  verify waits under hold, so that both are ready when hold is released;
-* verify status from succeeded to initial, and from failed to initial:
-  ``link_up`` falling after verification has succeeded, and after it has
-  failed;
-* verify status from failed to disabled: ``PRE_EN`` cleared after verification
-  has failed.
+* Hold released in the header, trailer and terminate steps of an mPacket needs
+  a Set-And-Release-MAC event swept across the first and last words of an
+  express frame sent under hold (at 2.5 Gb/s each step lasts four cycles).
+* Hold released inside a verify or respond mPacket needs Set-And-Hold-MAC while
+  a verify is on the line and Set-And-Release-MAC one 64 ns entry later, which
+  at 5 Gb/s falls well inside the 15 steps of its body.
+* Respond meeting verify needs a ``vr_verify_rcvd`` pulse while the block's own
+  verify waits under hold, so that both are ready when hold is released.
+* The verify status changes from succeeded to initial and from failed to
+  initial need ``link_up`` to fall after verification has succeeded, and after
+  it has failed.
+* The change from failed to disabled needs ``PRE_EN`` cleared after
+  verification has failed.
 
-With ``make -j8 coverage`` on the 8-core CI machine the target took 400 s, of
-which 131 s were test runs and the rest the five builds.
+With ``make -j8 coverage`` on the 8-core CI machine the target took about
+400 s with every build out of date, of which 131 s were test runs and the rest
+the five builds.
 
 Mutation testing
 ================

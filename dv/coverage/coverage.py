@@ -106,6 +106,9 @@ def command_run(options):
     for (name, target, _, _), (why, seconds) in sorted(zip(runs, results)):
         status = "passed" if not why else "known" if target in options.known_fail.split() else "failed"
         counts[status] += 1
+        # Only a passing run's coverage is merged
+        if why and os.path.exists(f"{options.out}/data/{name}.dat"):
+            os.remove(f"{options.out}/data/{name}.dat")
         print(f"{name}: PASS ({seconds:.1f} s)" if status == "passed" else
               f"{name}: FAIL, a listed known issue, not counted ({why})" if status == "known" else
               f"{name}: FAIL ({why}), log in {options.out}/logs/{name}.log")
