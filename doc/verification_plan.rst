@@ -366,10 +366,11 @@ assertion fails the test.
 Formal proofs
 =============
 
-``make formal`` runs eight SymbiYosys jobs on mms_asm, each property also
-written as a concurrent assertion in the bound checker. Every property is proved
-without a bound. The k-induction jobs share 35 strengthening lemmas, which are
-proved with them, and the packer's lemmas are also assertions of the packer's
+``make formal`` runs eight SymbiYosys jobs on mms_asm and eight on the transmit
+block, each property also written as a concurrent assertion in the bound
+checker. Every mms_asm property is proved without a bound. The k-induction jobs
+share 35 strengthening lemmas, which are proved with them, and the packer's
+lemmas are also assertions of the packer's
 bound checker. The harness and its input assumptions are described beside it
 (``dv/formal/README.rst``).
 
@@ -418,6 +419,58 @@ The order, once, good and drain jobs leave the word strobe free, so every
 rate is included. The pending job holds for a word on every cycle only,
 because its wait lemma fails induction when words are paced, so at 1 to 5 Gb/s
 the pending wait is checked in simulation only.
+
+The transmit jobs run on mms_merge, mms_txq and mms_gcl. Two of them are
+proved without a bound and give the word-level order: what a buffer takes
+reaches its head once and in order, and what merge pops from a head is the
+next data command. The frame-level jobs are bounded checks from reset on build
+copies scaled down (4-entry buffers, every 60-octet figure of the break rule
+cut to 12 octets, 64 octets per addFragSize cut to 16, commit margin 120 ns),
+because abc pdr did not converge on them within 8 minutes. Their depths, the
+scaling and the input assumptions are given beside the harnesses
+(``dv/formal/README.rst``). Each property is also a concurrent assertion of the
+bound checker of its unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 16 14
+
+   * - job
+     - property
+     - engine
+     - depth
+   * - merge_words
+     - a popped head word is the next data command, and no other data command carries data
+     - abc pdr
+     - unbounded
+   * - txq_order
+     - the buffer head is always the oldest beat taken and not yet popped
+     - abc pdr
+     - unbounded
+   * - merge_fragment
+     - a break leaves at least 12 + 16 x addFragSize octets before it and 12 after it (scaled from 60 + 64 x addFragSize and 60)
+     - abc bmc3
+     - 20 cycles
+   * - merge_order
+     - every octet of a tagged preemptable frame leaves at its position with its value, after it entered
+     - abc bmc3
+     - 16 cycles
+   * - merge_once
+     - a frame that ends normally has sent exactly its length
+     - abc bmc3
+     - 16 cycles
+   * - merge_delay
+     - an offered express frame's W0 is decided within 11 + 4 x addFragSize steps (scaled from 35 + 16 x addFragSize)
+     - abc bmc3
+     - 30 cycles
+   * - gcl_events
+     - gate_states and hold change only 3 cycles after ptp_time reached an event time of the operating list
+     - smtbmc
+     - 30 cycles
+   * - gcl_reach
+     - covers: hold rising at a switch, and a change at the second list cycle start
+     - smtbmc
+     - reached at 20 and 29 cycles
 
 Coverage
 ========
