@@ -1199,6 +1199,238 @@ task automatic test_mt7();
   send(new_frame(EXP, 64));
 endtask
 
+// Time sampled at edge target, the inverse of edge_of_time; call at a falling edge
+function automatic longint unsigned time_of_edge(longint target);
+  longint unsigned value = ptp_total_ns;
+  int fraction = ptp_fraction;
+  for (longint n = cycle; n < target; n++) begin
+    fraction++;
+    if (fraction == 5) begin
+      fraction = 0;
+      value += 4;
+    end else value += 3;
+  end
+  return value;
+endfunction
+
+// Waits out the model's lag first, so call it only where the status is settled
+task automatic read_vstat(int expected, string what);
+  bit [31:0] value;
+  wait_cycles(LAG);
+  reg_read(R_STATUS, value);
+  check(
+      value[2:0] == 3'(expected) && model.vstat == expected, $sformatf(
+      "%s: STATUS.VSTAT reads %0d, model %0d, expected %0d", what, value[2:0], model.vstat, expected
+      ));
+endtask
+
+// Hold released while an express frame is on the line, at 2.5 Gb/s. Each list
+// cycle holds for 1000 ns and the express frame is offered d cycles before the
+// release, so the release sweeps from after its terminate back to before its start.
+task automatic test_release_sweep();
+  longint unsigned base;
+  int hold_ns = 1000;
+  int cycle_ns = 4000;
+  preempt_on();
+  set_start_words(2, 8);
+  list_entry(0, 1, 8'h01, hold_ns);
+  list_entry(1, 2, 8'h02, cycle_ns - hold_ns);
+  @(negedge clk);
+  base = ptp_total_ns + 20_000;
+  list_commit(32'(base / 64'd1_000_000_000), 32'(base % 64'd1_000_000_000), cycle_ns, 2);
+  for (int k = 0; k < 36; k++) begin
+    longint unsigned start = base + 64'(k) * 64'(cycle_ns);
+    int lead = 3 * k - 8;
+    longint t_hold;
+    longint t_release;
+    txtb_frame exp_frame = new_frame(EXP, 64);
+    txtb_frame pre_frame = new_frame(PRE, 200);
+    int first_start;
+    bit [31:0] value;
+    @(negedge clk);
+    t_hold = edge_of_time(start) + 3;
+    t_release = edge_of_time(start + 64'(hold_ns)) + 3;
+    pre_frame.not_before = t_hold + 20;
+    offer_at(exp_frame, t_release - lead, 2);
+    send(pre_frame);
+    send(exp_frame);
+    first_start = u_monitor.start_taken.size();
+    wait_until(t_hold + 200);
+    reg_read(R_STATUS, value);
+    check(value[4], $sformatf("sweep %0d: STATUS.HOLD reads 1 under hold", k));
+    wait_until(t_release + 400);
+    wait_cycles(LAG + 40);
+    reg_read(R_STATUS, value);
+    check(!value[4], $sformatf("sweep %0d: STATUS.HOLD reads 0 after the release", k));
+    check(pre_frame.w0_taken > t_release, $sformatf(
+          "sweep %0d: preemptable W0 at %0d after the release at %0d",
+          k,
+          pre_frame.w0_taken,
+          t_release
+          ));
+    if (lead >= 0)
+      check(exp_frame.w0_taken >= 0 && exp_frame.w0_taken < pre_frame.w0_taken && !pre_frame.broken,
+            $sformatf("sweep %0d: express frame ahead of the waiting preemptable frame", k));
+    for (int i = first_start; i < u_monitor.start_taken.size(); i++)
+    if (u_monitor.start_kind[i] != K_E)
+      check(u_monitor.start_taken[i] > t_release, $sformatf(
+            "sweep %0d: preemptable mPacket at %0d before the release", k, u_monitor.start_taken[i]
+            ));
+  end
+  reg_write(R_GATE_CTRL, 32'h0000_FF00);
+endtask
+
+// Hold asserted 6 cycles after a verify W0 and released 64 ns later, inside its
+// body at 5 Gb/s. The verify repeats every VERIFY_TIME cycles without a respond,
+// so the list is committed against the second verify.
+task automatic test_release_in_verify();
+  int wait_time = 16_000;
+  int seen;
+  int verifies;
+  longint first_w0;
+  longint t_hold;
+  longint t_release;
+  longint unsigned base;
+  txtb_frame pre_frame = new_frame(PRE, 300);
+  bit [31:0] value;
+  partner_respond_percent = 0;
+  set_ctrl(CTRL_TX_EN);
+  reg_write(R_VERIFY_TIME, wait_time);
+  reg_write(R_VERIFY_LIMIT, 10);
+  set_start_words(2, 8);
+  list_entry(0, 1, 8'h01, 64);
+  list_entry(1, 2, 8'h02, 200_000);
+  seen = u_monitor.verify_headers;
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN);
+  while (u_monitor.verify_headers == seen) @(posedge clk);
+  verifies = u_monitor.verify_headers;
+  first_w0 = u_monitor.start_taken[u_monitor.start_taken.size()-1];
+  @(negedge clk);
+  base = time_of_edge(first_w0 + wait_time + 3);
+  list_commit(32'(base / 64'd1_000_000_000), 32'(base % 64'd1_000_000_000), 200_064, 2);
+  @(negedge clk);
+  t_hold = edge_of_time(base) + 3;
+  t_release = edge_of_time(base + 64) + 3;
+  pre_frame.not_before = t_hold + 2;
+  send(pre_frame);
+  seen = u_monitor.verify_headers;
+  while (u_monitor.verify_headers == seen) @(posedge clk);
+  begin
+    longint w0 = u_monitor.start_taken[u_monitor.start_taken.size()-1];
+    check(t_hold > w0 && t_release < w0 + 2 * 17, $sformatf(
+          "hold from %0d to %0d inside the verify with W0 at %0d", t_hold, t_release, w0));
+  end
+  wait_until(t_release + 200);
+  wait_cycles(LAG);
+  read_vstat(VSTAT_VERIFYING, "after the held verify");
+  reg_read(R_STATUS, value);
+  check(!value[4] && !value[3], $sformatf("STATUS reads 0x%0h after the release", value));
+  check(u_monitor.verify_headers == verifies + 1, $sformatf(
+        "%0d verify mPackets after the first", u_monitor.verify_headers - verifies));
+  partner_respond_percent = 100;
+  wait_until(first_w0 + 2 * wait_time + 400);
+  read_vstat(VSTAT_SUCCEEDED, "after the third verify is answered");
+  reg_write(R_GATE_CTRL, 32'h0000_FF00);
+endtask
+
+// Own verify and a partner's verify both wait under hold; the respond goes first
+task automatic test_respond_before_verify();
+  longint unsigned base;
+  longint t_hold;
+  longint t_release;
+  int first_start;
+  int respond_index = -1;
+  int verify_index = -1;
+  bit [31:0] value;
+  partner_respond_percent = 0;
+  set_ctrl(CTRL_TX_EN);
+  reg_write(R_VERIFY_TIME, 20_000);
+  reg_write(R_VERIFY_LIMIT, 3);
+  list_entry(0, 1, 8'h01, 20_000);
+  list_entry(1, 2, 8'h02, 200_000);
+  @(negedge clk);
+  base = ptp_total_ns + 20_000;
+  list_commit(32'(base / 64'd1_000_000_000), 32'(base % 64'd1_000_000_000), 220_000, 2);
+  @(negedge clk);
+  t_hold = edge_of_time(base) + 3;
+  t_release = edge_of_time(base + 20_000) + 3;
+  wait_until(t_hold + 100);
+  reg_read(R_STATUS, value);
+  check(value[4], "STATUS.HOLD reads 1");
+  first_start = u_monitor.start_taken.size();
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN);
+  wait_cycles(100);
+  pulse_verify();
+  read_vstat(VSTAT_VERIFYING, "own verify under hold");
+  wait_until(t_release + 300);
+  wait_cycles(LAG);
+  for (int i = first_start; i < u_monitor.start_taken.size(); i++) begin
+    if (u_monitor.start_kind[i] == K_R && respond_index < 0) respond_index = i;
+    if (u_monitor.start_kind[i] == K_V && verify_index < 0) verify_index = i;
+  end
+  check(respond_index == first_start && verify_index == first_start + 1, $sformatf(
+        "respond then verify after the release (respond %0d, verify %0d, from %0d)",
+        respond_index,
+        verify_index,
+        first_start
+        ));
+  if (respond_index >= 0)
+    check(u_monitor.start_taken[respond_index] > t_release, "respond after the release");
+  partner_respond_percent = 100;
+  wait_cycles(21_000);
+  read_vstat(VSTAT_SUCCEEDED, "second verify answered");
+  reg_write(R_GATE_CTRL, 32'h0000_FF00);
+endtask
+
+// Verification brought to succeeded or failed, on a short wait
+task automatic verify_to(bit succeed);
+  partner_respond_percent = succeed ? 100 : 0;
+  partner_delay_min = 20;
+  partner_delay_max = 200;
+  set_ctrl(CTRL_TX_EN);
+  reg_write(R_VERIFY_TIME, 1000);
+  reg_write(R_VERIFY_LIMIT, 2);
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN);
+  wait_cycles(3000);
+  read_vstat(succeed ? VSTAT_SUCCEEDED : VSTAT_FAILED, succeed ? "verified" : "verify failed");
+endtask
+
+// link_up falls after verification has succeeded or failed: initial, then again
+task automatic test_verify_link(bit succeed);
+  int starts;
+  verify_to(succeed);
+  send_random(PRE, 2, 100, 300);
+  wait_sent();
+  set_link(0);
+  wait_cycles(20);
+  read_vstat(VSTAT_INITIAL, "link down");
+  starts = model.verify_starts;
+  wait_cycles(200);
+  check(model.verify_starts == starts, "no verify while the link is down");
+  partner_respond_percent = 100;
+  set_link(1);
+  wait_cycles(3000);
+  check(model.verify_starts > starts, "verify again once the link is up");
+  read_vstat(VSTAT_SUCCEEDED, "link up again");
+  send_random(PRE, 3, 100, 600);
+  send(new_frame(EXP, 64));
+endtask
+
+// PRE_EN cleared after verification has failed: disabled, then verified again
+task automatic test_verify_failed_off();
+  verify_to(0);
+  set_ctrl(CTRL_TX_EN);
+  wait_cycles(20);
+  read_vstat(VSTAT_DISABLED, "PRE_EN cleared");
+  send(new_frame(PRE, 400));
+  wait_sent();
+  partner_respond_percent = 100;
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN);
+  wait_cycles(3000);
+  read_vstat(VSTAT_SUCCEEDED, "PRE_EN set again");
+  send_random(PRE, 3, 100, 600);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
@@ -1229,6 +1461,12 @@ task automatic run_test(input string name);
     "mt5": test_mt5();
     "mt6": test_mt6();
     "mt7": test_mt7();
+    "release_sweep": test_release_sweep();
+    "release_in_verify": test_release_in_verify();
+    "respond_before_verify": test_respond_before_verify();
+    "verify_succeeded_link": test_verify_link(1);
+    "verify_failed_link": test_verify_link(0);
+    "verify_failed_off": test_verify_failed_off();
     default: run_gate_test(name);
   endcase
 endtask

@@ -68,6 +68,12 @@ $(eval $(call txtb_test,mt4,mt4,184,))
 $(eval $(call txtb_test,mt5,mt5,185,))
 $(eval $(call txtb_test,mt6,mt6,186,))
 $(eval $(call txtb_test,mt7,mt7,187,))
+$(eval $(call txtb_test,release-sweep,release_sweep,194,+period=4))
+$(eval $(call txtb_test,release-in-verify,release_in_verify,195,+period=2))
+$(eval $(call txtb_test,respond-before-verify,respond_before_verify,196,))
+$(eval $(call txtb_test,verify-succeeded-link,verify_succeeded_link,197,))
+$(eval $(call txtb_test,verify-failed-link,verify_failed_link,198,))
+$(eval $(call txtb_test,verify-failed-off,verify_failed_off,199,))
 
 # The same testbench in Verilator, for line and branch coverage
 TXTB_VERILATOR_FLAGS ?=
