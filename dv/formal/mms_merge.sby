@@ -1,0 +1,44 @@
+[tasks]
+merge_words pdr
+txq_order pdr
+merge_fragment bmc
+merge_order bmc
+merge_once bmc
+merge_delay bmc
+
+[options]
+pdr: mode prove
+bmc: mode bmc
+merge_fragment: depth 20
+merge_order: depth 18
+merge_once: depth 18
+merge_delay: depth 30
+
+[engines]
+pdr: abc pdr
+bmc: abc bmc3
+
+[script]
+merge_words: read_slang -I. mms_merge_full.v mms_merge_words_formal.sv --top mms_merge_words_formal
+merge_words: prep -top mms_merge_words_formal
+txq_order: read_slang -I. mms_ram_1r1w.v mms_txq.v mms_txq_formal.sv --top mms_txq_formal
+txq_order: prep -top mms_txq_formal
+merge_fragment: read_slang -I. -DLINE_10G -DCHECK_FRAGMENT mms_ram_1r1w.v mms_txq.v mms_merge.v mms_merge_formal.sv --top mms_merge_formal
+merge_fragment: prep -top mms_merge_formal
+merge_order: read_slang -I. -DLINE_10G -DNO_EXPRESS -DCHECK_ORDER mms_ram_1r1w.v mms_txq.v mms_merge.v mms_merge_formal.sv --top mms_merge_formal
+merge_order: prep -top mms_merge_formal
+merge_once: read_slang -I. -DLINE_10G -DNO_EXPRESS -DCHECK_ONCE mms_ram_1r1w.v mms_txq.v mms_merge.v mms_merge_formal.sv --top mms_merge_formal
+merge_once: prep -top mms_merge_formal
+merge_delay: read_slang -I. -DEXPRESS_DELAY -DCHECK_DELAY mms_ram_1r1w.v mms_txq.v mms_merge.v mms_merge_formal.sv --top mms_merge_formal
+merge_delay: prep -top mms_merge_formal
+
+[files]
+rtl/lib/mms_ram_1r1w.v
+rtl/mms_txq.v
+rtl/include/mms_c99_defs.vh
+build/formal/tx/mms_tx_defs.vh
+build/formal/tx/mms_merge.v
+mms_merge_full.v rtl/mms_merge.v
+dv/formal/mms_merge_words_formal.sv
+dv/formal/mms_txq_formal.sv
+dv/formal/mms_merge_formal.sv
