@@ -454,11 +454,11 @@ bound checker of its unit.
    * - merge_order
      - every octet of a tagged preemptable frame leaves at its position with its value, after it entered
      - abc bmc3
-     - 16 cycles
+     - 18 cycles
    * - merge_once
      - a frame that ends normally has sent exactly its length
      - abc bmc3
-     - 16 cycles
+     - 18 cycles
    * - merge_delay
      - an offered express frame's W0 is decided within 11 + 4 x addFragSize steps (scaled from 35 + 16 x addFragSize)
      - abc bmc3
