@@ -426,7 +426,8 @@ reaches its head once and in order, and what merge pops from a head is the
 next data command. The frame-level jobs are bounded checks from reset on build
 copies scaled down (4-entry buffers, every 60-octet figure of the break rule
 cut to 12 octets, 64 octets per addFragSize cut to 16, commit margin 120 ns),
-because abc pdr did not converge on them within 8 minutes. Their depths, the
+because abc pdr did not converge on the fragment and delay jobs within 8
+minutes and the order and once cones are larger still. Their depths, the
 scaling and the input assumptions are given beside the harnesses
 (``dv/formal/README.rst``). Each property is also a concurrent assertion of the
 bound checker of its unit.
