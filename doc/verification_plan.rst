@@ -604,22 +604,15 @@ abandoned in the step of its second header word, when ``link_up`` falls there
 is a client abort on a short frame whose last beat is its 15th word (57 to 59
 octets).
 
-Eight reachable bins are not hit yet, so ``make coverage`` fails until tests
-reach them. Each needs a short directed case.
-
-* Hold released in the header, trailer and terminate steps of an mPacket needs
-  a Set-And-Release-MAC event swept across the first and last words of an
-  express frame sent under hold (at 2.5 Gb/s each step lasts four cycles).
-* Hold released inside a verify or respond mPacket needs Set-And-Hold-MAC while
-  a verify is on the line and Set-And-Release-MAC one 64 ns entry later, which
-  at 5 Gb/s falls well inside the 15 steps of its body.
-* Respond meeting verify needs a ``vr_verify_rcvd`` pulse while the block's own
-  verify waits under hold, so that both are ready when hold is released.
-* The verify status changes from succeeded to initial and from failed to
-  initial need ``link_up`` to fall after verification has succeeded, and after
-  it has failed.
-* The change from failed to disabled needs ``PRE_EN`` cleared after
-  verification has failed.
+The last eight bins are reached by short directed tests, which also check the
+line and ``STATUS``. ``test-tx-release-sweep`` releases hold at each phase of
+an express frame at 2.5 Gb/s, so the release falls in its header, trailer and
+terminate steps. ``test-tx-release-in-verify`` holds for one 64 ns entry inside
+a verify body at 5 Gb/s. In ``test-tx-respond-before-verify`` a respond and the
+block's own verify both wait under hold, and the respond goes first after the
+release. ``test-tx-verify-succeeded-link``, ``test-tx-verify-failed-link`` and
+``test-tx-verify-failed-off`` move the status from succeeded and failed back to
+initial by ``link_up``, and from failed to disabled by ``PRE_EN``.
 
 With ``make -j8 coverage`` on the 8-core CI machine the target took about
 400 s with every build out of date, of which 131 s were test runs and the rest
