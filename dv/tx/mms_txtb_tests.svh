@@ -1225,7 +1225,7 @@ task automatic read_vstat(int expected, string what);
 endtask
 
 // Hold released while an express frame is on the line, at 2.5 Gb/s. Each list
-// cycle holds for 1000 ns and the express frame is offered d cycles before the
+// cycle holds for 1000 ns and the express frame is offered lead cycles before the
 // release, so the release sweeps from after its terminate back to before its start.
 task automatic test_release_sweep();
   longint unsigned base;
