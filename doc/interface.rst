@@ -1680,8 +1680,8 @@ count and flag of a refused commit.
    * - 0x000
      - ``ID``
      - RO
-     - 0x4D4D5401
-     - block identifier, laid out as the receive block's, with 0x54 for the transmit block and version 0.1
+     - 0x4D4D5410
+     - block identifier, laid out as the receive block's, with 0x54 for the transmit block and version 1.0
    * - 0x004
      - ``CTRL``
      - RW
