@@ -596,7 +596,7 @@ reached.
      - 342 of 344 (99.4%)
    * - cover-point bins
      - every reachable bin
-     - 110 of 118 (96 of 104 covergroup bins and the 14 checker cover properties), none ignored
+     - 118 of 118 (104 covergroup bins and the 14 checker cover properties), none ignored
 
 The two branches not reached are in mms_merge. One is a continuation
 abandoned in the step of its second header word, when ``link_up`` falls there
@@ -637,10 +637,61 @@ the local CRC state, which needs that invariant. A row whose line has moved is
 applied where its text now stands, if that text occurs exactly once.
 ``dv/mutants/README.rst`` has the rows and results per unit.
 
+The transmit rows are in ``dv/mutants/mutants_tx.tsv``: 30 rows drawn unit by
+unit from the transmit RTL, four or five per unit and 15 in control logic, and
+committed before any run. 24 were killed by their named tests at the first
+run. Rows 2 and 4 (the input buffer's pointers after a flush) are killed by
+``test-tx-abandon-flush``, written for them. Rows 10, 11, 17 and 26 are killed
+by their named tests after cases were added to those tests: a base time at
+exactly now plus the margin and one with its own nanoseconds in
+``test-tx-gate-epoch``, frames of 61 to 63 octets in the line-rate tests, and
+aborts at 62 and 63 octets in ``test-tx-abort``. No transmit row is waived,
+and ``make mutants`` runs all 30.
+
+Transmit testbench
+==================
+
+The transmit block has its own top-level testbench (``mms_txtb`` in
+``dv/tx``), written from the specification without reading the transmit RTL.
+Two client sources send frames of 1 to 1,518 octets with random ``tvalid`` gaps
+between and inside frames, a link-partner model answers each verify on the line
+with a ``vr_respond_rcvd`` pulse after a random delay (or never) and sends
+verify pulses of its own, and a PTP time model advances ``ptp_time`` by 3 or
+4 ns a cycle and can jump. The DUT starts from a random state, and every
+transmit bound checker is compiled in.
+
+An independent line monitor decodes every mPacket, checks the preamble, SMD,
+frame and frag counts, the FCS or mCRC with zlib's ``crc32``, fragment sizes,
+breaks on word boundaries, the gap and deficit idle count and the start in
+lane 0, and reassembles preemptable frames. The transaction-level model
+predicts from what the clients offered the express frames, the reassembled
+preemptable frames with their ends, the verify and respond mPackets and the
+counters. It checks the block's choice at every mPacket start in both
+directions (every start was allowed, and nothing allowed was left waiting),
+and the counters are read over APB at the end of each test. A separate gate
+model (``dv/tx/model/mms_txgate_model.svh``) predicts every gate event of the
+programmed lists cycle by cycle, including commits with past base times, cut
+entries and switches.
+
+The tests are make targets ``test-tx-*`` in ``dv/tx/rules.mk`` and
+``dv/tx/gate.mk``: random traffic at the four rates, with resets and with hold;
+line rate; the express start latency; the express delay bound for addFragSize
+0 to 3, random and the directed worst case; hold and release; every client
+error (underrun, length errors both ways, abort); preemption and verification
+changes, link loss and transmit enable; the gate list (events, commits, copy-back,
+limits, disable, time jumps); registers and reset. ``test-tx-mt1`` to
+``test-tx-mt7`` are the protocol models' counterexamples. The two-port loopback
+(``dv/tx/loopback``, ``test-tx-loopback-*``) connects two mms_tx and two mms_rx
+back to back and checks every frame good, in order and once at the far
+receiver, and verification succeeded in both directions.
+
 Protocol model
 ==============
 
 The fragment protocol was model-checked in Murphi before mms_asm was written
 (``make model``, outside CI). Its counterexamples and the cases it settled are
 directed tests in ``test-top-line-error-frames``, ``test-top-preemption`` and
-``test-top-waits``.
+``test-top-waits``. The transmit merge against the receive rules and the
+verify and respond handshake over a lossy link were model-checked before
+mms_merge was written. Their counterexamples are the directed tests
+``test-tx-mt1`` to ``test-tx-mt7`` (``doc/protocol_model.rst``).
