@@ -172,7 +172,7 @@ module mms_txtb;
     end
   endfunction
 
-  // One measured figure: a line the lead can quote, and a failure when missed
+  // One measured figure, printed for the results table and failed when missed
   function automatic void figure(string name, string value, string target, bit ok);
     // string conditionals are spelled out, because Verilator pads the shorter literal
     if (ok) $display("figure: %s = %s (target %s)", name, value, target);
