@@ -1,11 +1,22 @@
-# Halloysite-MMS receive block
+# Halloysite-MMS
 
-mms_rx is the receive side of an IEEE 802.3br MAC merge sublayer (Clause 99)
-for 1 to 10 Gb/s Ethernet. It takes a 32-bit XGMII-style word stream, checks
-every mCRC and FCS, reassembles preempted frames and delivers express and
-preemptable frames on two AXI4-Stream masters. Express frames leave at a fixed
-latency of 6 cycles at 10 Gb/s. It is written in Verilog-2005 for one clock of
-312.5 MHz in ASAP7.
+Halloysite-MMS is an IEEE 802.3br MAC merge sublayer (Clause 99) for 1 to
+10 Gb/s Ethernet, written in Verilog-2005 for one clock of 312.5 MHz in ASAP7.
+It has two blocks, each usable alone with its own top level, file list,
+specification part, testbench and results:
+
+- mms_rx, the receive block (release 1.0), takes a 32-bit XGMII-style word
+  stream, checks every mCRC and FCS, reassembles preempted frames and delivers
+  express and preemptable frames on two AXI4-Stream masters. Express frames
+  leave at a fixed latency of 6 cycles at 10 Gb/s.
+- mms_tx, the transmit block (release 1.0), takes express
+  and preemptable frames on two AXI4-Stream slaves, preempts preemptable frames
+  for express traffic and for the hold of an IEEE 802.1Qbv gate schedule,
+  appends every FCS and mCRC, runs the verify and respond processes and drives
+  a 32-bit XGMII-style word stream.
+
+The chip connects the two only through the receive block's verify and respond
+pulses.
 
 ```
  xgmii_rxd/rxc/rx_dv
@@ -20,9 +31,23 @@ latency of 6 cycles at 10 Gb/s. It is written in Verilog-2005 for one clock of
    | mms_smd  |---------------------+--> vr_verify_rcvd, vr_respond_rcvd
    +----------+
    ptp_time --> timestamps in mms_exp        APB3 <--> mms_regs (configuration, status, 29 counters)
+
+ s_exp --> mms_txq --+                                  ptp_time --> mms_gcl --> gate_states
+                     |    +-----------+  hold, release             |
+ s_pre --> mms_txq --+--->| mms_merge |<---------------------------+
+                          |  t1       |<-- p_active, requests -- mms_verify <-- vr_*_rcvd, link_up
+                          +-----------+
+                               | one line command per word
+                          +-----------+    +-----------+
+                          | mms_txcrc |--->| mms_txenc |--> xgmii_txd/txc, held until xgmii_tx_dv
+                          |  t2       |    |  t3, t4   |
+                          +-----------+    +-----------+
+ APB3 <--> mms_txregs (configuration, gate list, status, 15 counters)
 ```
 
 ## Features
+
+Receive block:
 
 - Framing of the XGMII stream with start alignment on lane 0, error and fault
   handling, and pacing by the data-valid strobe for 10, 5, 2.5 and 1 Gb/s.
@@ -42,30 +67,63 @@ latency of 6 cycles at 10 Gb/s. It is written in Verilog-2005 for one clock of
 - APB3 registers with enables, limits, status and 29 counters; the C header
   is `sw/include/mms_rx_regs.h`.
 
-The interface specification is `doc/interface.rst`, the design notes
-`doc/design.rst`, the verification plan `doc/verification_plan.rst`, the
-review results `doc/design_review.rst` and the protocol model
+Transmit block:
+
+- Two 32-entry cut-through input buffers with a start threshold per class, the
+  frame length taken from tuser, length-error and underrun handling, client
+  abort and padding to 60 octets.
+- Preemption with the Clause 99 break rule (minimum fragment of
+  60 + 64 x addFragSize octets, at least 60 octets after a break, breaks on
+  word boundaries), SMD-S and SMD-C with frame and frag counts, and
+  express-format frames while preemption is not active.
+- The verify and respond processes with VERIFY_TIME and VERIFY_LIMIT, and
+  p_active.
+- An IEEE 802.1Qbv gate control list of 32 entries in two banks, with
+  Set-And-Hold-MAC and Set-And-Release-MAC driving hold, base times in the past
+  moved forward by whole cycle times, and gate_states exactly 3 cycles after
+  each event.
+- FCS and mCRC from the same matrix-form next-state functions as the receive
+  block, trailers merged at any lane, and an average gap of 12 octets with a
+  deficit idle count.
+- APB3 registers with the admin gate list window, status and 15 counters; the
+  C header is `sw/include/mms_tx_regs.h`.
+
+The interface specification of both blocks is `doc/interface.rst`, the design
+notes `doc/design.rst`, the verification plan `doc/verification_plan.rst`, the
+review results `doc/design_review.rst` and the protocol models
 `doc/protocol_model.rst`.
 
 ## Running
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the shipped build |
-| `make test` | unit and top-level tests, prints `test: N passed, M failed` |
-| `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
-| `make mutants` | every mutation row against its test |
-| `make formal` | SymbiYosys proofs on mms_asm |
-| `make coverage` | line and branch coverage of the RTL in Verilator |
-| `make synth` | synthesis and timing at the ASAP7 slow corner |
-| `make pnr` | layout at both corners, equivalence and a gate-level test |
-| `make model` | the Murphi model of the fragment protocol |
+| `make lint` | Verilator `-Wall` and slang on both shipped builds (`rtl/mms_rx.f`, `rtl/mms_tx.f`) |
+| `make test` | unit and top-level tests of both blocks, prints `test: N passed, M failed` |
+| `make elab` | synthesis lint of both blocks: no latch, loop, undriven or multiply driven net |
+| `make mutants` | every mutation row of both blocks against its test |
+| `make formal` | SymbiYosys proofs on mms_asm, mms_merge with its buffers, and mms_gcl |
+| `make coverage` | line and branch coverage of both blocks' RTL in Verilator, and the test plans' cover points |
+| `make synth` | synthesis and timing of mms_rx at the ASAP7 slow corner; `SYN_TOP=mms_tx` for the transmit block |
+| `make pnr` | layout of mms_rx at both corners, equivalence and a gate-level test; `SYN_TOP=mms_tx` for the transmit block |
+| `make model` | the Murphi models of the fragment protocol, the transmit merge and the verify handshake |
+
+Each block is synthesized and laid out whole, from its own layout config
+(`syn/pnr/mms_rx.mk`, `syn/pnr/mms_tx.mk`, on the shared settings of
+`syn/pnr/common.mk`) and its own constraints (`syn/mms_rx.sdc`,
+`syn/mms_tx.sdc`). The layout summary is written to
+`build/pnr/<block>/<block>.summary`.
 
 CI runs `.ci/run`, which installs what it needs and runs lint, test, elab,
 mutants, formal and coverage. The tools behind each step, with versions, are
 listed in `tools/README.rst`.
 
-## Measured results
+## Release 1.0 of the receive block
+
+Release 1.0 is mms_rx with all seven units, the interface specification's
+receive part, the register header `sw/include/mms_rx_regs.h`, its testbenches,
+proofs, mutation table and layout flow. Its ID register reads 0x4D4D5210
+(major 1, minor 0). It has every feature of the requirements and no known data
+corruption or hang. The figures below were measured on the release RTL.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -73,14 +131,58 @@ listed in `tools/README.rst`.
 | back-to-back minimum frames and fragments at minimum gap, tready high | every frame, one beat per word | 118 express and 140 preemptable frames at each rate, all good, no truncation or drop | `make test` (`test-top-throughput-*`) |
 | error campaign | every burst of 32 bits or less detected | 20,000 fragments, 2,050 of 2,050 frames damaged by bursts of 1 to 32 bits detected, 476 of 476 longer, no undetected pattern | `make test` (`test-top-campaign`) |
 | line and branch coverage of the RTL | 90% | 296 of 296 lines, 266 of 268 branches | `make coverage` |
-| test plan cover points | every reachable bin | 255 of 255, with 6 bins the specification rules out ignored, each with its reason | `make coverage` |
-| mutants | every row killed or proved equivalent, at most two waived | 29 of 31 killed, 2 waived with reasons | `make mutants` |
-| formal proofs on mms_asm | all pass | 7 of 7 (2 unbounded, 5 bounded at 22 or 32 cycles) | `make formal` |
-| synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +67.3 ps, 29,433 cells, 4,770 um2 | `make synth` |
-| layout at the slow and fast corners | routed, no DRC, no negative setup or hold slack, equal to the RTL | 33,698 cells at 49% utilisation, all 34,437 nets routed, 0 DRC lines; setup +694.9 / +977.0 ps and hold +55.6 / +19.1 ps at the slow / fast corner; routed netlist proved equal to the RTL; gate-level smoke test from X passes | `make pnr` |
+| test plan cover points | every reachable bin | 256 of 256, with 6 bins the specification rules out ignored, each with its reason | `make coverage` |
+| mutants | every row killed or proved equivalent, at most two waived | 35 of 37 killed, 2 waived with reasons, at least three rows per unit | `make mutants` |
+| formal proofs on mms_asm | all pass | 8 of 8 jobs: 7 properties proved without a bound (2 by abc pdr, 5 by k-induction at depth 6), and covers of a six-fragment frame whose count wraps and of a paced frame | `make formal` |
+| synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +62.9 ps, 29,445 cells, 4,769 um2 | `make synth` |
+| layout at the slow and fast corners | routed, no DRC, no negative setup or hold slack, equal to the RTL | 33,729 cells at 49% utilisation, all 34,467 nets routed, 0 DRC lines; setup +706.2 / +984.1 ps and hold +54.8 / +19.3 ps at the slow / fast corner; routed netlist proved equal to the RTL; gate-level smoke test from X passes with every control output known after reset | `make pnr` |
 | fragment protocol model | no violation | 3 runs hold, up to 4,005,194 states | `make model` |
 
+## Release 1.0 of the transmit block
+
+Release 1.0 is mms_tx with all seven units (two input buffers, verify and
+respond, the gate control list, the merge, the CRC stage and the line encoder,
+and the register file), the interface specification's transmit part, the
+register header `sw/include/mms_tx_regs.h`, its testbench with the loopback
+through two mms_rx, proofs, mutation table and layout flow. Its ID register
+reads 0x4D4D5410 (major 1, minor 0). It has every feature of its plan and no
+known data corruption or hang. The figures below were measured on the release
+RTL.
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| line rate, back-to-back 60-octet frames of each class and mixed at 10, 5, 2.5, 1 Gb/s | the line never idle past the gap while a frame is offered | 21.000 words per frame at every rate, and 61 to 63 octet frames within the gap rule | `make test` (`test-tx-line-rate-*`) |
+| express start on a quiet line | 6 cycles at 10 Gb/s from the beat completing the start rule, no variation; 4P + 2 to 5P + 1 cycles at a strobe period of P | 6 (min equals max); 10 to 11, 18 to 21 and 42 to 51 at 5, 2.5 and 1 Gb/s | `make test` (`test-tx-latency-*`) |
+| express delay at 10 Gb/s, preemption active, addFragSize 0 to 3 | at most 41, 57, 73, 89 cycles | random traffic 33, 51, 64, 85; directed worst case 41, 57, 73, 89; with client gaps inside frames 32 (addFragSize 0) | `make test` (`test-tx-express-delay-*`) |
+| hold, addFragSize 0 and 2 | no preemptable octet later than HOLD_ADVANCE (35, 67 words) | random 18, 29; worst case 35, 67; a quiet line at the window start | `make test` (`test-tx-hold-*`, `test-tx-verify-hold`) |
+| gate events | gate_states changes exactly 3 cycles after ptp_time reaches the event time | 3 (min equals max) over about 350 events, lists, commits and cut entries | `make test` (`test-tx-gate-*`) |
+| two ports back to back, each an mms_tx and an mms_rx | every frame good and in order at the far receiver, verification succeeded both ways | all frames good, in order and once, both ports succeeded, at 10, 2.5 and 1 Gb/s | `make test` (`test-tx-loopback-*`) |
+| line and branch coverage of the RTL | 90% | 516 of 516 lines, 342 of 344 branches | `make coverage` |
+| test plan cover points | every reachable bin | 118 of 118 | `make coverage` |
+| mutants | every row killed or proved equivalent, at most two waived | 30 of 30 killed, four or five rows per unit | `make mutants` |
+| formal proofs on mms_merge with its buffers and on mms_gcl | all pass | 8 of 8 jobs: merge word order and buffer order proved without a bound; fragment sizes (20 cycles), octet order and once (18), express delay (30) and gate events (30) as bounded checks on scaled copies; two gate-list covers reached | `make formal` |
+| synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +118.5 ps, 30,496 cells, 4,730 um2 | `make synth SYN_TOP=mms_tx` |
+| layout at the slow and fast corners | routed, no DRC, no negative setup or hold slack, equal to the RTL | 38,401 cells at 52% utilisation, all 39,229 nets routed, 0 DRC lines; setup +748.1 / +1,005.3 ps and hold +45.1 / +8.8 ps at the slow / fast corner; routed netlist proved equal to the RTL; gate-level smoke test from X passes with every control output known after reset | `make pnr SYN_TOP=mms_tx` |
+| protocol models of the merge and of verify and respond | no violation | 5 runs hold, up to 2,717,132 states | `make model` |
+
 ## Known issues
+
+Both blocks:
+
+- In simulation from a random start state, a reset synchronizer that starts
+  low has no falling edge when `rst_n` falls, so the flops behind it take the
+  reset at the first clock edge and the outputs show their random start values
+  until then. Silicon flops clear on the level of the reset, so this belongs to
+  the simulation model. The tests check the outputs from the first edge on.
+- The equivalence check of `make pnr` matches registers by behaviour and runs
+  without the clock and reset glitch rule, which stops on the reset
+  synchronizer. Glitches on those nets are not looked for.
+- `make pnr` has no sign-off DRC or LVS deck for ASAP7 beyond the flow's own
+  router check, and the gate-level tests run without SDF delays. Hold slack at
+  the fast corner is met with little margin (+19.3 ps receive, +8.8 ps
+  transmit).
+
+Receive block:
 
 - A burst confined to the preamble and SMD octets is outside every CRC, as in
   Clause 99 itself. The campaign injects 348 such bursts and counts them apart.
@@ -91,17 +193,36 @@ listed in `tools/README.rst`.
   continuation that vanishes from the line without any trace, is released good
   with the fragments received. No receiver can tell it from a real frame. A
   lost mPacket on XGMII leaves line errors, which the design does act on.
-- The equivalence check of `make pnr` matches registers by behaviour and runs
-  without the clock and reset glitch rule, which stops on the reset
-  synchronizer. Glitches on those nets are not looked for.
-- `make pnr` has no sign-off DRC or LVS deck for ASAP7 beyond the flow's own
-  router check, and the gate-level test runs without SDF delays.
-- Five of the seven formal properties are bounded (22 and 32 cycles). A frame
-  whose frag count wraps past 3 needs about 30 cycles, so it is checked in
-  simulation only.
+- The pending proof holds for a word on every cycle only, because its wait
+  lemma fails induction when words are paced. At 1 to 5 Gb/s the pending wait
+  is checked in simulation only.
 - Two branches of mms_crc, the length saturation of an mPacket longer than
   65,535 octets, are not reached by any test.
-- The mutation draws pooled the units, so mms_exp has one row of 31. Two
-  rows are waived, the most the project allows.
-- mms_asm's own testbench has a model written together with the RTL, so it is
-  not independent. The top-level model is.
+- Two mutation rows are waived, the most the project allows.
+
+Transmit block:
+
+- The express delay bound and HOLD_ADVANCE hold only while p_active was high
+  at the start of the fragment on the line. A preemptable frame sent as SMD-E
+  (preemption not active) is never broken and can hold the line for up to
+  16,383 octets.
+- After a flush of the preemptable buffer (a frame abandoned on link loss), a
+  new preemptable frame starts one step later than the priority order alone
+  would allow.
+- After a forward jump of `ptp_time`, the gate events that were passed take
+  effect one at a time in time order, so a jump over many list cycles takes
+  proportionally long. If `ptp_time` advances by more than about 9 ns per
+  cycle, events at the minimum interval come late, still in order.
+- A gate disable in the same cycle as a switch installs the pending list, and
+  its copy-back runs, before the list stops.
+- The link-loss abandon tests run at 10 Gb/s only, and the loopback test runs
+  without a gate schedule, link loss or backpressure at the receivers.
+- Two branches of mms_merge are not reached: a continuation abandoned in its
+  second header word, and a client abort on a frame of 57 to 59 octets.
+- The transmit covergroups sample the design's own decisions (merge state and
+  format, gate engine events, buffer writes). The monitor and the model
+  remain what checks the block.
+- Only the merge's word order and the buffer's order are proved without a
+  bound. The fragment sizes, octet order and once, the express delay and the
+  gate events are bounded checks (18 to 30 cycles) on copies with the
+  60-octet figures scaled to 12, and rest on simulation beyond that.
