@@ -814,10 +814,11 @@ has about 2.2 ns. The slacks below are from one run of ``make synth`` with
 ``SYN_TOP=mms_tx`` before the last changes to mms_gcl and mms_merge. It met
 timing with a worst setup slack of 72.4 ps, and 19.0 ps in its estimate with
 wires, clock tree and port buffers. A path that is not among the 40 worst
-endpoints that the run lists had at least 157.3 ps. On the current RTL the
-synthesis step of ``make pnr SYN_TOP=mms_tx`` gives a worst slack of 64.7 ps,
-in the start-time unit's remainder step, and the routed design has +770 ps at
-the slow corner, so none of these paths limits the block after layout.
+endpoints that the run lists had at least 157.3 ps. On the release RTL the
+synthesis step of ``make pnr SYN_TOP=mms_tx`` gives a worst slack of 118.5 ps,
+in the seconds difference of the start-time unit, and the routed design has
++748.1 ps at the slow corner, so none of these paths limits the block after
+layout.
 
 .. list-table::
    :header-rows: 1
