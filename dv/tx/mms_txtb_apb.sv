@@ -16,8 +16,6 @@ module mms_txtb_apb (
   int completed;
   bit [31:0] captured_data;
   bit captured_error;
-  longint completed_edge;
-  longint edge_count;
   realtime last_end = -1.0;
 
   initial begin
@@ -31,16 +29,13 @@ module mms_txtb_apb (
   // The response is taken at the edge, and the bus is driven at the falling
   // edge with blocking assignments, so that no simulator's ordering of a task
   // against the edge matters.
-  always @(posedge clk) begin
+  always @(posedge clk)
     if (psel && penable && pready === 1'b1) begin
       if ($isunknown({prdata, pslverr})) unknown_reads++;
       captured_data  = prdata;
       captured_error = pslverr;
-      completed_edge = edge_count;
       completed++;
     end
-    edge_count++;
-  end
 
   // The setup phase is sampled at the first rising edge after the call
   task automatic access (input bit write, input bit [11:0] addr, input bit [31:0] wdata,
