@@ -1,0 +1,209 @@
+// Bound assertions for mms_frer_in
+
+// disable iff reads the asynchronous reset, which Verilator reports as a sync use
+/* verilator lint_off SYNCASYNCNET */
+module mms_frer_in_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_tvalid,
+    input logic        s_tready,
+    input logic [31:0] s_tdata,
+    input logic [ 3:0] s_tkeep,
+    input logic        s_tlast,
+    input logic [71:0] s_tuser,
+    input logic        lk_valid,
+    input logic        ev_push,
+    input logic        ev_valid,
+    input logic [24:0] ev_data,
+    input logic        ev_ready,
+    input logic        dec_valid,
+    input logic        hd_valid,
+    input logic        hd_decided,
+    input logic [10:0] hd_start,
+    input logic [10:0] hd_len,
+    input logic        hd_pop,
+    input logic        rd_en,
+    input logic [ 9:0] rd_addr,
+    input logic        cnt_frame,
+    input logic        cnt_bad,
+    input logic        cnt_no_room,
+    input logic        cnt_oversize,
+    input logic        store,
+    input logic        close,
+    input logic        kept,
+    input logic [11:0] in_wr_ptr_q,
+    input logic [11:0] in_start_ptr_q,
+    input logic [11:0] in_rel_ptr_q,
+    input logic [ 5:0] in_alloc_ptr_q,
+    input logic [ 5:0] in_desc_ptr_q,
+    input logic [ 5:0] in_ev_ptr_q,
+    input logic [ 5:0] in_dec_ptr_q,
+    input logic [ 5:0] in_hd_ptr_q
+);
+
+  // The shared header holds constants for every unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mms_frer_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int BUF_BEATS = 2 * FR_RX_ROWS;
+
+  // Queue distances from the head, each at most the depth
+  logic [5:0] held, written, issued, decided;
+  assign held    = in_alloc_ptr_q - in_hd_ptr_q;
+  assign written = in_desc_ptr_q - in_hd_ptr_q;
+  assign issued  = in_ev_ptr_q - in_hd_ptr_q;
+  assign decided = in_dec_ptr_q - in_hd_ptr_q;
+
+  // Buffer ranges in beats: committed frames, then the frame being written
+  logic [11:0] used, committed;
+  assign used      = in_wr_ptr_q - in_rel_ptr_q;
+  assign committed = in_start_ptr_q - in_rel_ptr_q;
+
+  // A read row must still hold a beat of a committed frame
+  logic [10:0] lo_offset, hi_offset;
+  logic lo_live, hi_live;
+  assign lo_offset = {rd_addr, 1'b0} - in_rel_ptr_q[10:0];
+  assign hi_offset = {rd_addr, 1'b1} - in_rel_ptr_q[10:0];
+  assign lo_live   = {1'b0, lo_offset} < committed;
+  assign hi_live   = {1'b0, hi_offset} < committed;
+
+  // The head frame's beats must be the oldest committed ones
+  logic [11:0] hd_beats;
+  assign hd_beats = (12'(hd_len) + 12'd3) >> 2;
+
+  // AXI4-Stream slave side
+  a_tready_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !s_tready);
+
+  a_tready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> s_tready);
+
+  a_source_held :
+  assert property (@(posedge clk) disable iff (!rst_n) s_tvalid && !s_tready |=> s_tvalid && $stable(
+      {s_tdata, s_tkeep, s_tlast, s_tuser}
+  ));
+
+  a_source_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_tvalid |-> (s_tlast ? (s_tkeep inside {4'h1, 4'h3, 4'h7, 4'hF}) : (s_tkeep == 4'hF)));
+
+  // Buffer space
+  a_used_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(used) <= BUF_BEATS);
+
+  a_committed_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) committed <= used);
+
+  a_store_room :
+  assert property (@(posedge clk) disable iff (!rst_n) store |-> int'(used) < BUF_BEATS);
+
+  a_read_live :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> lo_live || hi_live);
+
+  a_head_at_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hd_valid |-> hd_start == in_rel_ptr_q[10:0] && hd_beats <= committed);
+
+  // Descriptor queue
+  a_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(held) <= FR_DESC_DEPTH);
+
+  a_no_alloc_full :
+  assert property (@(posedge clk) disable iff (!rst_n) close && kept |-> int'(held) < FR_DESC_DEPTH);
+
+  a_pointer_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decided <= issued && issued <= written && written <= held);
+
+  a_pop_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) hd_pop |-> hd_valid && hd_decided);
+
+  a_valid_written :
+  assert property (@(posedge clk) disable iff (!rst_n) hd_valid == (written != 6'd0));
+
+  // Events in close order, decisions only for issued events
+  a_push_after_close :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_push == $past(close && kept));
+
+  a_event_exists :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_valid |-> issued < written);
+
+  a_event_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_valid && !ev_ready |=> ev_valid && $stable(
+      ev_data
+  ));
+
+  a_decision_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> decided < issued);
+
+  // Counter strobes
+  a_count_frames :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_frame == $past(close));
+
+  a_count_one_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {cnt_bad, cnt_no_room, cnt_oversize, ev_push}
+  ));
+
+  a_count_with_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_bad || cnt_no_room || cnt_oversize || ev_push |-> cnt_frame);
+
+  a_lookup_once :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_valid |=> !lk_valid);
+
+  c_buffer_full :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(used) == BUF_BEATS);
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(held) == FR_DESC_DEPTH && close);
+  c_no_room :
+  cover property (@(posedge clk) disable iff (!rst_n) cnt_no_room);
+  c_oversize :
+  cover property (@(posedge clk) disable iff (!rst_n) cnt_oversize);
+  c_pop_and_close :
+  cover property (@(posedge clk) disable iff (!rst_n) hd_pop && close && kept);
+  c_decision_and_issue :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_valid && ev_valid && ev_ready && ev_push);
+
+endmodule
+
+bind mms_frer_in mms_frer_in_checker u_in_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_tvalid      (s_tvalid),
+    .s_tready      (s_tready),
+    .s_tdata       (s_tdata),
+    .s_tkeep       (s_tkeep),
+    .s_tlast       (s_tlast),
+    .s_tuser       (s_tuser),
+    .lk_valid      (lk_valid),
+    .ev_push       (ev_push),
+    .ev_valid      (ev_valid),
+    .ev_data       (ev_data),
+    .ev_ready      (ev_ready),
+    .dec_valid     (dec_valid),
+    .hd_valid      (hd_valid),
+    .hd_decided    (hd_decided),
+    .hd_start      (hd_start),
+    .hd_len        (hd_len),
+    .hd_pop        (hd_pop),
+    .rd_en         (rd_en),
+    .rd_addr       (rd_addr),
+    .cnt_frame     (cnt_frame),
+    .cnt_bad       (cnt_bad),
+    .cnt_no_room   (cnt_no_room),
+    .cnt_oversize  (cnt_oversize),
+    .store         (store),
+    .close         (close),
+    .kept          (kept),
+    .in_wr_ptr_q   (in_wr_ptr_q),
+    .in_start_ptr_q(in_start_ptr_q),
+    .in_rel_ptr_q  (in_rel_ptr_q),
+    .in_alloc_ptr_q(in_alloc_ptr_q),
+    .in_desc_ptr_q (in_desc_ptr_q),
+    .in_ev_ptr_q   (in_ev_ptr_q),
+    .in_dec_ptr_q  (in_dec_ptr_q),
+    .in_hd_ptr_q   (in_hd_ptr_q)
+);
