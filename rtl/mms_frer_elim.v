@@ -1,0 +1,506 @@
+// Elimination egress. Pass decisions queue their port in an order queue, and
+// a reader takes the head frame of the port at its front, one row per cycle,
+// into a small beat queue, popping the descriptor with the frame's last row
+// read. The output stage builds m_rcv beats from the front of that queue and
+// removes the R-TAG on the way. Discarded heads of either port are released
+// as soon as they are seen.
+module mms_frer_elim (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        cfg_strip,
+    // decisions
+    input  wire        dec_valid,
+    input  wire        dec_port,
+    input  wire        dec_pass,
+    // port A head and read port
+    input  wire        a_hd_valid,
+    input  wire        a_hd_decided,
+    input  wire        a_hd_pass,
+    input  wire        a_hd_matched,
+    input  wire [10:0] a_hd_start,
+    input  wire [10:0] a_hd_len,
+    input  wire [63:0] a_hd_ts,
+    input  wire        a_hd_tagged,
+    input  wire        a_hd_vlan,
+    output wire        a_hd_pop,
+    output wire        a_rd_en,
+    output wire [ 9:0] a_rd_addr,
+    input  wire [63:0] a_rd_data,
+    // port B head and read port
+    input  wire        b_hd_valid,
+    input  wire        b_hd_decided,
+    input  wire        b_hd_pass,
+    input  wire        b_hd_matched,
+    input  wire [10:0] b_hd_start,
+    input  wire [10:0] b_hd_len,
+    input  wire [63:0] b_hd_ts,
+    input  wire        b_hd_tagged,
+    input  wire        b_hd_vlan,
+    output wire        b_hd_pop,
+    output wire        b_rd_en,
+    output wire [ 9:0] b_rd_addr,
+    input  wire [63:0] b_rd_data,
+    // AXI4-Stream master to the host
+    output wire        m_rcv_tvalid,
+    input  wire        m_rcv_tready,
+    output wire [31:0] m_rcv_tdata,
+    output wire [ 3:0] m_rcv_tkeep,
+    output wire        m_rcv_tlast,
+    output wire [79:0] m_rcv_tuser
+);
+
+  // The shared header holds definitions for every unit, most unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mms_frer_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Port widths are written out above and must follow the header
+  generate
+    if ((FR_RX_BEAT_W != 11) || (FR_LEN_W != 11) || (FR_TS_W != 64) || (FR_RX_ROW_W != 10) ||
+        (FR_ROW_W != 64) || (FR_DATA_W != 32) || (FR_HOST_TUSER_W != 80) ||
+        (FR_HOST_TS_LSB != 16)) begin : g_width_check
+      $error("mms_frer_elim: port widths differ from mms_frer_defs.vh");
+    end
+  endgenerate
+
+  localparam integer BEAT_CNT_W = 9;
+  localparam [BEAT_CNT_W-1:0] BEAT_CNT_ONE = 9'd1;
+  localparam [BEAT_CNT_W-1:0] OUTS_TWO = 9'd2;
+  localparam [FR_ORDER_IDX_W:0] ORDER_ONE = 7'd1;
+  localparam [FR_RX_ROW_W-1:0] ROW_ONE = 10'd1;
+  localparam [FR_LEN_W-1:0] LEN_ONE_BEAT = 11'd4;
+  localparam [FR_LEN_W-1:0] LEN_TWO_BEATS = 11'd8;
+  localparam [FR_LEN_W-1:0] STRIP_LEN = FR_RTAG_LEN[FR_LEN_W-1:0];
+  // Output beats are (length - 6 + 3) / 4 when stripped, (length + 3) / 4 otherwise
+  localparam [FR_LEN_W-1:0] STRIP_ROUND = 11'h7FD;
+  localparam [FR_LEN_W-1:0] PLAIN_ROUND = 11'd3;
+  localparam [FR_LEN_W-1:0] STRIP_ONE_BEAT = 11'd10;
+  localparam integer RTAG_BEAT = FR_RTAG_POS / 4;
+  localparam integer RTAG_BEAT_VLAN = FR_RTAG_POS_VLAN / 4;
+  localparam [BEAT_CNT_W-1:0] TAG_BEAT = RTAG_BEAT[BEAT_CNT_W-1:0];
+  localparam [BEAT_CNT_W-1:0] TAG_BEAT_VLAN = RTAG_BEAT_VLAN[BEAT_CNT_W-1:0];
+  localparam [FR_KEEP_W-1:0] KEEP_ALL = {FR_KEEP_W{1'b1}};
+
+  // Beat queue between the reads and the output stage. The reader keeps room
+  // for everything in flight, and the output stage needs up to three beats.
+  localparam integer BQ_DEPTH = 8;
+  localparam integer BQ_CNT_W = 4;
+  localparam [BQ_CNT_W-1:0] BQ_FULL = BQ_DEPTH[BQ_CNT_W-1:0];
+  localparam [BQ_CNT_W-1:0] BQ_START_MAX = BQ_FULL - 4'd2;
+
+  // Frames started by the reader and not yet sent
+  localparam integer FQ_DEPTH = 4;
+  localparam integer FQ_IDX_W = 2;
+  localparam [FQ_IDX_W:0] FQ_FULL = FQ_DEPTH[FQ_IDX_W:0];
+
+  // Frame queue entry
+  localparam integer FI_STRIP = 0;
+  localparam integer FI_VLAN = 1;
+  localparam integer FI_SINGLE = 2;
+  localparam integer FI_BEATS_LSB = 3;
+  localparam integer FI_OUTS_LSB = FI_BEATS_LSB + BEAT_CNT_W;
+  localparam integer FI_LEN_LSB = FI_OUTS_LSB + BEAT_CNT_W;
+  localparam integer FI_TS_LSB = FI_LEN_LSB + FR_LEN_W;
+  localparam integer FI_W = FI_TS_LSB + FR_TS_W;
+
+  // Order queue
+  reg [FR_ORDER_DEPTH-1:0] el_order_q;
+  reg [FR_ORDER_IDX_W:0] el_order_wr_q;
+  reg [FR_ORDER_IDX_W:0] el_order_rd_q;
+  reg el_order_any_q;
+  reg el_order_head_q;
+
+  // Reader
+  reg el_busy_q;
+  reg el_port_q;
+  reg [FR_RX_ROW_W-1:0] el_row_q;
+  reg [FR_RX_ROW_W-1:0] el_rows_q;
+  reg el_last_hi_q;
+
+  // Row read in flight
+  reg el_rf_valid_q;
+  reg el_rf_port_q;
+  reg el_rf_lo_q;
+  reg el_rf_hi_q;
+
+  // Beat queue and frame queue
+  reg [FR_DATA_W-1:0] el_bq_q[0:BQ_DEPTH-1];
+  reg [BQ_CNT_W-1:0] el_bq_count_q;
+  reg [FI_W-1:0] el_fq_q[0:FQ_DEPTH-1];
+  reg [FQ_IDX_W:0] el_fq_count_q;
+
+  // Output stage
+  reg [BEAT_CNT_W-1:0] el_out_beat_q;
+  reg [BEAT_CNT_W-1:0] el_in_left_q;
+  reg [BEAT_CNT_W-1:0] el_out_left_q;
+  reg el_out_first_q;
+  reg el_out_last_q;
+  reg el_at_tag_q;
+  reg el_after_tag_q;
+  reg el_valid_s3;
+  reg [FR_DATA_W-1:0] el_data_s3;
+  reg [FR_KEEP_W-1:0] el_keep_s3;
+  reg el_last_s3;
+  reg [FR_HOST_TUSER_W-1:0] el_user_s3;
+  reg el_skid_valid_q;
+  reg [FR_DATA_W-1:0] el_skid_data_q;
+  reg [FR_KEEP_W-1:0] el_skid_keep_q;
+  reg el_skid_last_q;
+  reg [FR_HOST_TUSER_W-1:0] el_skid_user_q;
+
+  // Order queue, with its head port and a not-empty flag kept in registers
+  wire [FR_ORDER_IDX_W:0] order_count = el_order_wr_q - el_order_rd_q;
+  wire [FR_ORDER_IDX_W:0] order_rd_next = el_order_rd_q + ORDER_ONE;
+  wire order_any = el_order_any_q;
+  wire order_port = el_order_head_q;
+  wire order_push = dec_valid && dec_pass;
+
+  // Head of the port at the front
+  wire hd_matched = order_port ? b_hd_matched : a_hd_matched;
+  wire hd_tagged = order_port ? b_hd_tagged : a_hd_tagged;
+  wire hd_vlan = order_port ? b_hd_vlan : a_hd_vlan;
+  wire [FR_RX_BEAT_W-1:0] hd_start = order_port ? b_hd_start : a_hd_start;
+  wire [FR_LEN_W-1:0] hd_len = order_port ? b_hd_len : a_hd_len;
+  wire [FR_TS_W-1:0] hd_ts = order_port ? b_hd_ts : a_hd_ts;
+
+  // First row of the head frame. Rounded sums drop their low bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FR_LEN_W-1:0] len_round = hd_len + 11'd3;
+  wire [BEAT_CNT_W-1:0] hd_beats = len_round[FR_LEN_W-1:2];
+  wire start_odd = hd_start[0];
+  wire first_lo = !start_odd;
+  wire first_hi = start_odd || (hd_len > LEN_ONE_BEAT);
+  wire [BEAT_CNT_W-1:0] beats_span = hd_beats + {{(BEAT_CNT_W - 1) {1'b0}}, start_odd};
+  wire [BEAT_CNT_W-1:0] span_round = beats_span + BEAT_CNT_ONE;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [FR_RX_ROW_W-1:0] rows_after = {2'b00, span_round[BEAT_CNT_W-1:1]} - ROW_ONE;
+  wire end_hi = start_odd == hd_beats[0];
+
+  // Start conditions are formed per port and selected last, because the
+  // pops feed the ports' head registers in the same cycle
+  wire a_ready = a_hd_valid && a_hd_decided && a_hd_pass;
+  wire b_ready = b_hd_valid && b_hd_decided && b_hd_pass;
+  wire a_single = a_hd_start[0] ? (a_hd_len <= LEN_ONE_BEAT) : (a_hd_len <= LEN_TWO_BEATS);
+  wire b_single = b_hd_start[0] ? (b_hd_len <= LEN_ONE_BEAT) : (b_hd_len <= LEN_TWO_BEATS);
+  wire single_row = order_port ? b_single : a_single;
+
+  // Read issue. The beat queue must hold the row in flight and this one, and
+  // a first row is taken as two beats.
+  wire [1:0] rf_beats = el_rf_valid_q ? ({1'b0, el_rf_lo_q} + {1'b0, el_rf_hi_q}) : 2'd0;
+  wire cont_last = el_rows_q == ROW_ONE;
+  wire cont_hi = !cont_last || el_last_hi_q;
+  wire [1:0] cont_beats = {1'b0, cont_hi} + 2'd1;
+  wire [BQ_CNT_W-1:0] bq_pending = el_bq_count_q + {2'b00, rf_beats};
+  wire cont_room = (bq_pending + {2'b00, cont_beats}) <= BQ_FULL;
+  wire start_room = bq_pending <= BQ_START_MAX;
+  wire frame_room = el_fq_count_q != FQ_FULL;
+  wire start_ok = !el_busy_q && order_any && start_room && frame_room;
+  wire a_start = start_ok && !order_port && a_ready;
+  wire b_start = start_ok && order_port && b_ready;
+  wire rd_start = a_start || b_start;
+  wire rd_cont = el_busy_q && cont_room;
+  wire cont_done = rd_cont && cont_last;
+  wire rd_issue = rd_start || rd_cont;
+  wire rd_port = el_busy_q ? el_port_q : order_port;
+  wire [FR_RX_ROW_W-1:0] rd_row = el_busy_q ? el_row_q : hd_start[FR_RX_BEAT_W-1:1];
+  wire a_done = (a_start && a_single) || (cont_done && !el_port_q);
+  wire b_done = (b_start && b_single) || (cont_done && el_port_q);
+  wire rd_done = a_done || b_done;
+  wire [FR_ORDER_IDX_W:0] order_left = order_count - {{FR_ORDER_IDX_W{1'b0}}, rd_done};
+
+  // Descriptor pops: the frame just read, and discarded heads at once
+  wire a_release = a_hd_valid && a_hd_decided && !a_hd_pass;
+  wire b_release = b_hd_valid && b_hd_decided && !b_hd_pass;
+
+  assign a_hd_pop  = a_release || a_done;
+  assign b_hd_pop  = b_release || b_done;
+  assign a_rd_en   = rd_issue && !rd_port;
+  assign b_rd_en   = rd_issue && rd_port;
+  assign a_rd_addr = rd_row;
+  assign b_rd_addr = rd_row;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      el_order_q    <= {FR_ORDER_DEPTH{1'b0}};
+      el_order_wr_q <= {(FR_ORDER_IDX_W + 1) {1'b0}};
+      el_order_rd_q <= {(FR_ORDER_IDX_W + 1) {1'b0}};
+      el_order_any_q <= 1'b0;
+      el_order_head_q <= 1'b0;
+    end else begin
+      if (order_push) begin
+        el_order_q[el_order_wr_q[FR_ORDER_IDX_W-1:0]] <= dec_port;
+        el_order_wr_q <= el_order_wr_q + ORDER_ONE;
+      end
+
+      if (rd_done) begin
+        el_order_rd_q <= order_rd_next;
+      end
+
+      el_order_any_q <= order_push || (order_left != {(FR_ORDER_IDX_W + 1) {1'b0}});
+
+      if (order_left == {(FR_ORDER_IDX_W + 1) {1'b0}}) begin
+        el_order_head_q <= dec_port;
+      end else if (rd_done) begin
+        el_order_head_q <= el_order_q[order_rd_next[FR_ORDER_IDX_W-1:0]];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      el_busy_q     <= 1'b0;
+      el_port_q     <= 1'b0;
+      el_row_q      <= {FR_RX_ROW_W{1'b0}};
+      el_rows_q     <= {FR_RX_ROW_W{1'b0}};
+      el_last_hi_q  <= 1'b0;
+      el_rf_valid_q <= 1'b0;
+      el_rf_port_q  <= 1'b0;
+      el_rf_lo_q    <= 1'b0;
+      el_rf_hi_q    <= 1'b0;
+    end else begin
+      if (rd_start && !single_row) begin
+        el_busy_q    <= 1'b1;
+        el_port_q    <= order_port;
+        el_row_q     <= hd_start[FR_RX_BEAT_W-1:1] + ROW_ONE;
+        el_rows_q    <= rows_after;
+        el_last_hi_q <= end_hi;
+      end else if (rd_cont) begin
+        el_busy_q <= !cont_last;
+        el_row_q  <= el_row_q + ROW_ONE;
+        el_rows_q <= el_rows_q - ROW_ONE;
+      end
+
+      el_rf_valid_q <= rd_issue;
+      el_rf_port_q  <= rd_port;
+      el_rf_lo_q    <= el_busy_q || first_lo;
+      el_rf_hi_q    <= el_busy_q ? cont_hi : first_hi;
+    end
+  end
+
+  // Frame queue, a shift register so that the output stage reads its head
+  // from flops. Strip, output length and beat counts are fixed when the
+  // first row read is issued.
+  wire strip = cfg_strip && hd_tagged && hd_matched;
+  wire [FR_LEN_W-1:0] out_len = hd_len - (strip ? STRIP_LEN : {FR_LEN_W{1'b0}});
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FR_LEN_W-1:0] out_round = hd_len + (strip ? STRIP_ROUND : PLAIN_ROUND);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire out_single = hd_len <= (strip ? STRIP_ONE_BEAT : LEN_ONE_BEAT);
+  wire [FI_W-1:0] fq_entry;
+
+  assign fq_entry[FI_STRIP] = strip;
+  assign fq_entry[FI_VLAN] = hd_vlan;
+  assign fq_entry[FI_SINGLE] = out_single;
+  assign fq_entry[FI_BEATS_LSB+:BEAT_CNT_W] = hd_beats;
+  assign fq_entry[FI_OUTS_LSB+:BEAT_CNT_W] = out_round[FR_LEN_W-1:2];
+  assign fq_entry[FI_LEN_LSB+:FR_LEN_W] = out_len;
+  assign fq_entry[FI_TS_LSB+:FR_TS_W] = hd_ts;
+
+  wire fq_pop;
+  wire [FQ_IDX_W:0] fq_kept = el_fq_count_q - {{FQ_IDX_W{1'b0}}, fq_pop};
+  integer entry;
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < FQ_DEPTH; entry = entry + 1) begin
+      if (rd_start && (entry == {{(32 - FQ_IDX_W - 1) {1'b0}}, fq_kept})) begin
+        el_fq_q[entry] <= fq_entry;
+      end else if (fq_pop && (entry + 1 < FQ_DEPTH)) begin
+        el_fq_q[entry] <= el_fq_q[entry+1];
+      end
+    end
+  end
+
+  // Output stage. A stripped frame skips the R-TAG's beat and takes every
+  // later beat from two queue entries, two octets of each. Beats left in
+  // and out are counted down so that no compare with the head sits in the
+  // path to the beat queue.
+  wire [FI_W-1:0] fq_head = el_fq_q[0];
+  wire fi_strip = fq_head[FI_STRIP];
+  wire fi_vlan = fq_head[FI_VLAN];
+  wire fi_single = fq_head[FI_SINGLE];
+  wire [BEAT_CNT_W-1:0] fi_beats = fq_head[FI_BEATS_LSB+:BEAT_CNT_W];
+  wire [BEAT_CNT_W-1:0] fi_outs = fq_head[FI_OUTS_LSB+:BEAT_CNT_W];
+  wire [FR_LEN_W-1:0] fi_len = fq_head[FI_LEN_LSB+:FR_LEN_W];
+  wire [FR_TS_W-1:0] fi_ts = fq_head[FI_TS_LSB+:FR_TS_W];
+
+  wire fq_any = el_fq_count_q != {(FQ_IDX_W + 1) {1'b0}};
+  wire [BEAT_CNT_W-1:0] tag_beat = fi_vlan ? TAG_BEAT_VLAN : TAG_BEAT;
+  wire out_first = el_out_first_q;
+  wire out_is_last = out_first ? fi_single : el_out_last_q;
+  wire out_at_tag = el_at_tag_q;
+  wire out_after_tag = el_after_tag_q;
+  wire [BEAT_CNT_W-1:0] beats_left = out_first ? fi_beats : el_in_left_q;
+  wire [BEAT_CNT_W-1:0] outs_left = out_first ? fi_outs : el_out_left_q;
+  reg [1:0] out_pop;
+  reg [1:0] out_need;
+  reg [FR_DATA_W-1:0] out_data;
+  reg [FR_KEEP_W-1:0] out_keep;
+
+  // A last beat takes whatever is left of the frame, at most three beats
+  always @(*) begin
+    if (out_is_last) begin
+      out_pop  = beats_left[1:0];
+      out_need = beats_left[1:0];
+    end else if (out_at_tag) begin
+      out_pop  = 2'd2;
+      out_need = 2'd3;
+    end else if (out_after_tag) begin
+      out_pop  = 2'd1;
+      out_need = 2'd2;
+    end else begin
+      out_pop  = 2'd1;
+      out_need = 2'd1;
+    end
+  end
+
+  always @(*) begin
+    if (out_at_tag) begin
+      out_data = {el_bq_q[2][15:0], el_bq_q[1][31:16]};
+    end else if (out_after_tag) begin
+      out_data = {el_bq_q[1][15:0], el_bq_q[0][31:16]};
+    end else begin
+      out_data = el_bq_q[0];
+    end
+
+    if (!out_is_last) begin
+      out_keep = KEEP_ALL;
+    end else begin
+      case (fi_len[1:0])
+        2'd1: out_keep = 4'b0001;
+        2'd2: out_keep = 4'b0011;
+        2'd3: out_keep = 4'b0111;
+        default: out_keep = KEEP_ALL;
+      endcase
+    end
+  end
+
+  // m_rcv_tready only steers the output and skid registers, so the beat
+  // queue's wide shift logic is timed from flops alone
+  wire out_free = !el_skid_valid_q;
+  wire out_load = out_free && fq_any && (el_bq_count_q >= {2'b00, out_need});
+  wire [FR_TUSER_LEN_W-1:0] out_user_len = out_first ?
+      {{(FR_TUSER_LEN_W - FR_LEN_W) {1'b0}}, fi_len} : {FR_TUSER_LEN_W{1'b0}};
+
+  assign fq_pop = out_load && out_is_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      el_fq_count_q <= {(FQ_IDX_W + 1) {1'b0}};
+      el_out_beat_q <= {BEAT_CNT_W{1'b0}};
+      el_in_left_q <= {BEAT_CNT_W{1'b0}};
+      el_out_left_q <= {BEAT_CNT_W{1'b0}};
+      el_out_first_q <= 1'b1;
+      el_out_last_q <= 1'b0;
+      el_at_tag_q <= 1'b0;
+      el_after_tag_q <= 1'b0;
+    end else begin
+      el_fq_count_q <= fq_kept + {{FQ_IDX_W{1'b0}}, rd_start};
+
+      // Position of the next beat, decided one beat ahead
+      if (out_load) begin
+        el_out_beat_q <= out_is_last ? {BEAT_CNT_W{1'b0}} : el_out_beat_q + BEAT_CNT_ONE;
+        el_in_left_q <= beats_left - {{(BEAT_CNT_W - 2) {1'b0}}, out_pop};
+        el_out_left_q <= outs_left - BEAT_CNT_ONE;
+        el_out_first_q <= out_is_last;
+        el_out_last_q <= outs_left == OUTS_TWO;
+        el_at_tag_q <= !out_is_last && fi_strip && (el_out_beat_q == tag_beat - BEAT_CNT_ONE);
+        el_after_tag_q <= !out_is_last && fi_strip && (el_out_beat_q >= tag_beat);
+      end
+    end
+  end
+
+  // Output register and skid register
+  wire out_taken = !el_valid_s3 || m_rcv_tready;
+  wire [FR_HOST_TUSER_W-1:0] out_user = {fi_ts, 2'b00, out_user_len};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      el_valid_s3 <= 1'b0;
+      el_data_s3  <= {FR_DATA_W{1'b0}};
+      el_keep_s3  <= {FR_KEEP_W{1'b0}};
+      el_last_s3  <= 1'b0;
+      el_user_s3  <= {FR_HOST_TUSER_W{1'b0}};
+    end else if (out_taken) begin
+      el_valid_s3 <= el_skid_valid_q || out_load;
+      if (el_skid_valid_q) begin
+        el_data_s3 <= el_skid_data_q;
+        el_keep_s3 <= el_skid_keep_q;
+        el_last_s3 <= el_skid_last_q;
+        el_user_s3 <= el_skid_user_q;
+      end else if (out_load) begin
+        el_data_s3 <= out_data;
+        el_keep_s3 <= out_keep;
+        el_last_s3 <= out_is_last;
+        el_user_s3 <= out_user;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      el_skid_valid_q <= 1'b0;
+      el_skid_data_q  <= {FR_DATA_W{1'b0}};
+      el_skid_keep_q  <= {FR_KEEP_W{1'b0}};
+      el_skid_last_q  <= 1'b0;
+      el_skid_user_q  <= {FR_HOST_TUSER_W{1'b0}};
+    end else if (out_taken) begin
+      el_skid_valid_q <= 1'b0;
+    end else if (out_load) begin
+      el_skid_valid_q <= 1'b1;
+      el_skid_data_q  <= out_data;
+      el_skid_keep_q  <= out_keep;
+      el_skid_last_q  <= out_is_last;
+      el_skid_user_q  <= out_user;
+    end
+  end
+
+  // Beat queue. Entries move down by the beats the output stage took, and
+  // the beats of the row read last cycle join behind what is left.
+  wire [FR_ROW_W-1:0] row_data = el_rf_port_q ? b_rd_data : a_rd_data;
+  wire [FR_DATA_W-1:0] land_first = el_rf_lo_q ? row_data[FR_DATA_W-1:0] :
+      row_data[FR_ROW_W-1:FR_DATA_W];
+  wire [FR_DATA_W-1:0] land_second = row_data[FR_ROW_W-1:FR_DATA_W];
+  wire [1:0] bq_taken = out_load ? out_pop : 2'd0;
+  wire [BQ_CNT_W-1:0] bq_kept = el_bq_count_q - {2'b00, bq_taken};
+  wire [31:0] taken_count = {30'd0, bq_taken};
+  wire [31:0] kept_count = {28'd0, bq_kept};
+  reg [FR_DATA_W-1:0] bq_next[0:BQ_DEPTH-1];
+  integer slot;
+
+  always @(*) begin
+    for (slot = 0; slot < BQ_DEPTH; slot = slot + 1) begin
+      if (slot + taken_count < BQ_DEPTH) begin
+        bq_next[slot] = el_bq_q[slot+taken_count];
+      end else begin
+        bq_next[slot] = el_bq_q[slot];
+      end
+
+      if (slot == kept_count) begin
+        bq_next[slot] = land_first;
+      end else if (slot == kept_count + 1) begin
+        bq_next[slot] = land_second;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < BQ_DEPTH; slot = slot + 1) begin
+      el_bq_q[slot] <= bq_next[slot];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      el_bq_count_q <= {BQ_CNT_W{1'b0}};
+    end else begin
+      el_bq_count_q <= bq_kept + {2'b00, rf_beats};
+    end
+  end
+
+  assign m_rcv_tvalid = el_valid_s3;
+  assign m_rcv_tdata  = el_data_s3;
+  assign m_rcv_tkeep  = el_keep_s3;
+  assign m_rcv_tlast  = el_last_s3;
+  assign m_rcv_tuser  = el_user_s3;
+
+endmodule
