@@ -1,0 +1,490 @@
+// Send-side ingress of the replication unit. Host beats are checked against
+// the frame length and packed one after another into the gen buffer, and the
+// stream is looked up in the generation table once the key is complete. Two
+// edges after the last beat a kept frame is committed to a queue of 32
+// descriptors with its sequence number and egress mask, and its space returns
+// from the queue head once both egresses are past it.
+module mms_frer_gen (
+    input  wire         clk,
+    input  wire         rst_n,
+    // AXI4-Stream slave from the host
+    input  wire         s_tvalid,
+    output wire         s_tready,
+    input  wire [ 31:0] s_tdata,
+    input  wire [  3:0] s_tkeep,
+    input  wire         s_tlast,
+    // tuser[14] carries nothing
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ 15:0] s_tuser,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // configuration
+    input  wire         cfg_gen_en,
+    input  wire [  1:0] cfg_default_ports,
+    // generation table lookup
+    output wire         lk_valid,
+    output wire [ 60:0] lk_key,
+    input  wire         lk_hit,
+    input  wire [  3:0] lk_stream,
+    input  wire [  1:0] lk_epoch,
+    input  wire [  1:0] lk_mask,
+    input  wire [ 31:0] gen_epochs,
+    input  wire         inst_valid,
+    input  wire [  3:0] inst_stream,
+    output wire [255:0] gen_seq,
+    // counter strobes
+    output wire         cnt_frame,
+    output wire         cnt_abort,
+    output wire         cnt_len_err,
+    output wire         cnt_unmatched,
+    output wire         cnt_sent_valid,
+    output wire [  3:0] cnt_sent_stream,
+    // descriptor queue
+    output wire [  5:0] desc_tail,
+    input  wire [  5:0] a_desc_ptr,
+    input  wire [  5:0] b_desc_ptr,
+    input  wire [  4:0] a_desc_rd_idx,
+    output wire [ 40:0] a_desc_rd_data,
+    input  wire [  4:0] b_desc_rd_idx,
+    output wire [ 40:0] b_desc_rd_data,
+    // shared buffer read port
+    output wire         rd_slot,
+    input  wire         a_rd_en,
+    input  wire [  8:0] a_rd_addr,
+    input  wire         b_rd_en,
+    input  wire [  8:0] b_rd_addr,
+    output wire [ 63:0] rd_data
+);
+
+  // The shared header holds definitions for every unit, most unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mms_frer_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [FR_GEN_PTR_W-1:0] LEVEL_FULL = {1'b1, {FR_GEN_BEAT_W{1'b0}}};
+  localparam [FR_DESC_PTR_W-1:0] DESC_FULL = {1'b1, {FR_DESC_IDX_W{1'b0}}};
+  localparam [FR_GEN_PTR_W-1:0] PTR_ONE = {{(FR_GEN_PTR_W - 1) {1'b0}}, 1'b1};
+  localparam [FR_DESC_PTR_W-1:0] DESC_ONE = {{(FR_DESC_PTR_W - 1) {1'b0}}, 1'b1};
+  localparam [FR_TUSER_LEN_W-1:0] BEAT_OCTETS = 14'd4;
+  localparam [FR_TUSER_LEN_W-1:0] MAX_LEN = {3'b000, FR_MAX_LEN};
+  localparam [FR_KEEP_W-1:0] KEEP_ALL = 4'b1111;
+  localparam integer BEAT_IDX_W = 3;
+  localparam [BEAT_IDX_W-1:0] BEAT_KEY = 3'd3;
+  localparam [BEAT_IDX_W-1:0] BEAT_PAST_KEY = 3'd4;
+
+  // Host side
+  reg gen_tready_q;
+  reg gen_mid_q;
+  reg gen_off_q;
+  reg gen_drop_q;
+  reg gen_len_err_q;
+  reg [FR_TUSER_LEN_W-1:0] gen_len_q;
+  reg [FR_TUSER_LEN_W-1:0] gen_remain_q;
+  reg [BEAT_IDX_W-1:0] gen_beat_q;
+  reg [FR_GEN_PTR_W-1:0] gen_wr_ptr_q;
+  reg [FR_GEN_PTR_W-1:0] gen_start_q;
+  reg [FR_DA_W-1:0] gen_da_q;
+
+  // Buffer write stage
+  reg gen_wr_valid_q;
+  reg [FR_GEN_BEAT_W-1:0] gen_wr_beat_q;
+  reg [FR_DATA_W-1:0] gen_wr_data_q;
+
+  // Lookup
+  reg gen_lk_valid_q;
+  reg [FR_KEY_W-1:0] gen_lk_key_q;
+  reg gen_lk_wait_q;
+  reg gen_lk_hit_q;
+  reg [FR_STREAM_W-1:0] gen_lk_stream_q;
+  reg [FR_EPOCH_W-1:0] gen_lk_epoch_q;
+  reg [FR_MASK_W-1:0] gen_lk_mask_q;
+
+  // Commit pipeline, one entry per closed frame
+  reg gen_cm1_valid_q;
+  reg gen_cm1_kept_q;
+  reg gen_cm1_off_q;
+  reg gen_cm1_abort_q;
+  reg gen_cm1_keyed_q;
+  reg gen_cm1_vlan_q;
+  reg [FR_LEN_W-1:0] gen_cm1_len_q;
+  reg [FR_GEN_BEAT_W-1:0] gen_cm1_start_q;
+  reg gen_cm2_valid_q;
+  reg gen_cm2_kept_q;
+  reg gen_cm2_off_q;
+  reg gen_cm2_abort_q;
+  reg gen_cm2_keyed_q;
+  reg gen_cm2_vlan_q;
+  reg [FR_LEN_W-1:0] gen_cm2_len_q;
+  reg [FR_GEN_BEAT_W-1:0] gen_cm2_start_q;
+
+  // Descriptor queue and space
+  reg [FR_GD_W-1:0] gen_desc_mem_q[0:FR_DESC_DEPTH-1];
+  reg [FR_DESC_PTR_W-1:0] gen_resv_q;
+  reg [FR_DESC_PTR_W-1:0] gen_tail_q;
+  reg [FR_DESC_PTR_W-1:0] gen_head_q;
+  reg [FR_GEN_PTR_W-1:0] gen_rel_ptr_q;
+
+  // Sequence increment and counter strobes
+  reg gen_num_valid_q;
+  reg [FR_STREAM_W-1:0] gen_num_stream_q;
+  reg gen_cnt_frame_q;
+  reg gen_cnt_abort_q;
+  reg gen_cnt_len_err_q;
+  reg gen_cnt_unmatched_q;
+  reg gen_cnt_sent_q;
+  reg [FR_STREAM_W-1:0] gen_cnt_stream_q;
+
+  reg gen_rd_slot_q;
+
+  // Beat checks, as the transmit block's client rules: the octets due before
+  // a beat come from tuser on a first beat and from a register after it
+  wire beat_take = s_tvalid && gen_tready_q;
+  wire beat_first = !gen_mid_q;
+  wire [ FR_TUSER_LEN_W-1:0] beat_len = beat_first ? s_tuser[FR_TUSER_LEN_LSB+:FR_TUSER_LEN_W] :
+      gen_len_q;
+  wire [ FR_TUSER_LEN_W-1:0] beat_remain = beat_first ?
+      s_tuser[FR_TUSER_LEN_LSB+:FR_TUSER_LEN_W] : gen_remain_q;
+  wire beat_small = beat_remain[FR_TUSER_LEN_W-1:3] == 11'd0;
+  reg [FR_KEEP_W-1:0] beat_last_keep;
+
+  // Keep a last beat must carry, none when more than four octets are due
+  always @(*) begin
+    case (beat_remain[2:0])
+      3'd1: beat_last_keep = 4'b0001;
+      3'd2: beat_last_keep = 4'b0011;
+      3'd3: beat_last_keep = 4'b0111;
+      3'd4: beat_last_keep = 4'b1111;
+      default: beat_last_keep = 4'b0000;
+    endcase
+    if (!beat_small) beat_last_keep = 4'b0000;
+  end
+
+  wire beat_last_err = (beat_last_keep == 4'b0000) || (s_tkeep != beat_last_keep);
+  wire beat_mid_err = (s_tkeep != KEEP_ALL) || (beat_small && (beat_remain[2:0] <= 3'd4));
+  wire beat_big = beat_first && (beat_len > MAX_LEN);
+  wire beat_err = (s_tlast ? beat_last_err : beat_mid_err) || beat_big;
+  wire beat_off = beat_first ? !cfg_gen_en : gen_off_q;
+  wire beat_dropping = beat_first ? 1'b0 : gen_drop_q;
+  wire beat_abort = s_tuser[FR_TUSER_ABORT];
+
+  // A matched frame over 1,994 octets would pass the limit with its R-TAG.
+  // Such a frame has hundreds of beats, so its lookup answer is always in
+  // the capture registers by its last beat, and the rule reads the table's
+  // epochs as they are at that beat.
+  wire [FR_EPOCH_W-1:0] cap_epoch_now = gen_epochs[gen_lk_stream_q*FR_EPOCH_W+:FR_EPOCH_W];
+  wire cap_matched = gen_lk_hit_q && (gen_lk_epoch_q == cap_epoch_now);
+  wire beat_tag_big = (beat_len > {3'b000, FR_GEN_TAGGED_MAX}) && cap_matched;
+
+  // Frame outcome at its last beat
+  wire frame_err = (!beat_first && gen_len_err_q) || beat_err || beat_tag_big;
+  wire frame_kept = !beat_off && !beat_abort && !frame_err;
+  wire frame_close = beat_take && s_tlast;
+  wire frame_store = beat_take && !beat_off && !beat_dropping && !beat_err;
+  wire [FR_GEN_PTR_W-1:0] frame_start = beat_first ? gen_wr_ptr_q : gen_start_q;
+  wire frame_rewind = beat_take && ((s_tlast && !frame_kept) || (!s_tlast && beat_err));
+
+  // Key fields of beat 3
+  wire key_octets = s_tkeep[1];
+  wire key_vlan = (s_tkeep == KEEP_ALL) && (s_tdata[15:0] == {FR_TPID_VLAN[7:0], FR_TPID_VLAN[15:8]});
+  wire [FR_VID_W-1:0] key_vid = key_vlan ? {s_tdata[19:16], s_tdata[31:24]} : {FR_VID_W{1'b0}};
+  wire key_beat = beat_take && (gen_beat_q == BEAT_KEY) && !beat_first;
+  wire frame_vlan = key_beat ? key_vlan :
+      ((gen_beat_q == BEAT_PAST_KEY) && !beat_first && gen_lk_key_q[FR_KEY_VLAN]);
+
+  // Descriptor queue and space
+  wire [FR_LEN_W-1:0] head_len = gen_desc_mem_q[gen_head_q[FR_DESC_IDX_W-1:0]][FR_GD_LEN_LSB+:FR_LEN_W];
+  wire [FR_GEN_PTR_W-1:0] head_beats = {2'b00, head_len[FR_LEN_W-1:2]} +
+      {{(FR_GEN_PTR_W - 1) {1'b0}}, head_len[1:0] != 2'b00};
+  wire release_go = (a_desc_ptr != gen_head_q) && (b_desc_ptr != gen_head_q);
+
+  wire [FR_GEN_PTR_W-1:0] wr_ptr_next = frame_rewind ? frame_start :
+      (frame_store ? gen_wr_ptr_q + PTR_ONE : gen_wr_ptr_q);
+  wire [FR_GEN_PTR_W-1:0] rel_ptr_next = release_go ? gen_rel_ptr_q + head_beats : gen_rel_ptr_q;
+  wire [FR_DESC_PTR_W-1:0] resv_next = (frame_close && frame_kept) ? gen_resv_q + DESC_ONE :
+      gen_resv_q;
+  wire [FR_DESC_PTR_W-1:0] head_next = release_go ? gen_head_q + DESC_ONE : gen_head_q;
+
+  // The level after the edge is one of three, chosen by the beat's outcome,
+  // which comes late from the host pins. The compares run beside the checks
+  // so that only a select follows them.
+  wire [FR_GEN_PTR_W-1:0] level_stay = gen_wr_ptr_q - rel_ptr_next;
+  wire [FR_GEN_PTR_W-1:0] level_step = gen_wr_ptr_q + PTR_ONE - rel_ptr_next;
+  wire [FR_GEN_PTR_W-1:0] level_rewind = gen_start_q - rel_ptr_next;
+  wire [FR_DESC_PTR_W-1:0] used_stay = gen_resv_q - head_next;
+  wire [FR_DESC_PTR_W-1:0] used_step = gen_resv_q + DESC_ONE - head_next;
+  wire full_stay = (level_stay == LEVEL_FULL) || (used_stay == DESC_FULL);
+  wire full_step = (level_step == LEVEL_FULL) || (used_stay == DESC_FULL);
+  wire full_rewind = (level_rewind == LEVEL_FULL) || (used_stay == DESC_FULL);
+  wire full_close = (level_step == LEVEL_FULL) || (used_step == DESC_FULL);
+  wire close_kept = frame_close && frame_kept;
+  reg full_next;
+
+  // A first beat rewinds to the write pointer itself, so it stays put. A
+  // kept last beat is always stored.
+  always @(*) begin
+    if (frame_rewind) begin
+      full_next = beat_first ? full_stay : full_rewind;
+    end else if (close_kept) begin
+      full_next = full_close;
+    end else begin
+      full_next = frame_store ? full_step : full_stay;
+    end
+  end
+
+  wire tready_next = !full_next;
+
+  // Host side
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_tready_q  <= 1'b0;
+      gen_mid_q     <= 1'b0;
+      gen_off_q     <= 1'b0;
+      gen_drop_q    <= 1'b0;
+      gen_len_err_q <= 1'b0;
+      gen_len_q     <= {FR_TUSER_LEN_W{1'b0}};
+      gen_remain_q  <= {FR_TUSER_LEN_W{1'b0}};
+      gen_beat_q    <= {BEAT_IDX_W{1'b0}};
+      gen_wr_ptr_q  <= {FR_GEN_PTR_W{1'b0}};
+      gen_start_q   <= {FR_GEN_PTR_W{1'b0}};
+      gen_resv_q    <= {FR_DESC_PTR_W{1'b0}};
+      gen_head_q    <= {FR_DESC_PTR_W{1'b0}};
+      gen_rel_ptr_q <= {FR_GEN_PTR_W{1'b0}};
+    end else begin
+      gen_tready_q  <= tready_next;
+      gen_wr_ptr_q  <= wr_ptr_next;
+      gen_resv_q    <= resv_next;
+      gen_head_q    <= head_next;
+      gen_rel_ptr_q <= rel_ptr_next;
+
+      if (beat_take) begin
+        gen_mid_q     <= !s_tlast;
+        gen_off_q     <= beat_off;
+        gen_drop_q    <= beat_dropping || (beat_err && !beat_off);
+        gen_len_err_q <= (beat_first ? 1'b0 : gen_len_err_q) || beat_err;
+        gen_len_q     <= beat_len;
+        gen_remain_q  <= beat_remain - BEAT_OCTETS;
+        gen_start_q   <= frame_start;
+        if (beat_first) begin
+          gen_beat_q <= {{(BEAT_IDX_W - 1) {1'b0}}, 1'b1};
+        end else if (gen_beat_q != BEAT_PAST_KEY) begin
+          gen_beat_q <= gen_beat_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Key capture, data only
+  always @(posedge clk) begin
+    if (beat_take && beat_first) begin
+      gen_da_q[47:16] <= {s_tdata[7:0], s_tdata[15:8], s_tdata[23:16], s_tdata[31:24]};
+    end
+    if (beat_take && (gen_beat_q == 3'd1) && !beat_first) begin
+      gen_da_q[15:0] <= {s_tdata[7:0], s_tdata[15:8]};
+    end
+    if (key_beat) begin
+      gen_lk_key_q <= {gen_da_q, key_vlan, key_vid};
+    end
+  end
+
+  // Lookup request and the answer, one edge later
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_lk_valid_q  <= 1'b0;
+      gen_lk_wait_q   <= 1'b0;
+      gen_lk_hit_q    <= 1'b0;
+      gen_lk_stream_q <= {FR_STREAM_W{1'b0}};
+      gen_lk_epoch_q  <= {FR_EPOCH_W{1'b0}};
+      gen_lk_mask_q   <= {FR_MASK_W{1'b0}};
+    end else begin
+      gen_lk_valid_q <= key_beat && key_octets;
+      gen_lk_wait_q  <= gen_lk_valid_q;
+      if (gen_lk_wait_q) begin
+        gen_lk_hit_q    <= lk_hit;
+        gen_lk_stream_q <= lk_stream;
+        gen_lk_epoch_q  <= lk_epoch;
+        gen_lk_mask_q   <= lk_mask;
+      end
+    end
+  end
+
+  // Buffer write stage. The beat is written one edge after it is taken, and
+  // a rewound frame's last beat may still land in the freed space, which the
+  // next frame then overwrites.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_wr_valid_q <= 1'b0;
+    end else begin
+      gen_wr_valid_q <= frame_store;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (frame_store) begin
+      gen_wr_beat_q <= gen_wr_ptr_q[FR_GEN_BEAT_W-1:0];
+      gen_wr_data_q <= s_tdata;
+    end
+  end
+
+  // Commit pipeline. A frame of 14 or 15 octets asks for its lookup in the
+  // cycle after its last beat, so the answer is there two edges after it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_cm1_valid_q <= 1'b0;
+      gen_cm1_kept_q  <= 1'b0;
+      gen_cm1_off_q   <= 1'b0;
+      gen_cm1_abort_q <= 1'b0;
+      gen_cm1_keyed_q <= 1'b0;
+      gen_cm1_vlan_q  <= 1'b0;
+      gen_cm1_len_q   <= {FR_LEN_W{1'b0}};
+      gen_cm1_start_q <= {FR_GEN_BEAT_W{1'b0}};
+      gen_cm2_valid_q <= 1'b0;
+      gen_cm2_kept_q  <= 1'b0;
+      gen_cm2_off_q   <= 1'b0;
+      gen_cm2_abort_q <= 1'b0;
+      gen_cm2_keyed_q <= 1'b0;
+      gen_cm2_vlan_q  <= 1'b0;
+      gen_cm2_len_q   <= {FR_LEN_W{1'b0}};
+      gen_cm2_start_q <= {FR_GEN_BEAT_W{1'b0}};
+    end else begin
+      gen_cm1_valid_q <= frame_close;
+      if (frame_close) begin
+        gen_cm1_kept_q <= frame_kept;
+        gen_cm1_off_q <= beat_off;
+        gen_cm1_abort_q <= beat_abort;
+        gen_cm1_keyed_q <= !beat_first && ((gen_beat_q == BEAT_PAST_KEY) ||
+            ((gen_beat_q == BEAT_KEY) && key_octets));
+        gen_cm1_vlan_q <= frame_vlan;
+        gen_cm1_len_q <= beat_len[FR_LEN_W-1:0];
+        gen_cm1_start_q <= frame_start[FR_GEN_BEAT_W-1:0];
+      end
+      gen_cm2_valid_q <= gen_cm1_valid_q;
+      gen_cm2_kept_q  <= gen_cm1_kept_q;
+      gen_cm2_off_q   <= gen_cm1_off_q;
+      gen_cm2_abort_q <= gen_cm1_abort_q;
+      gen_cm2_keyed_q <= gen_cm1_keyed_q;
+      gen_cm2_vlan_q  <= gen_cm1_vlan_q;
+      gen_cm2_len_q   <= gen_cm1_len_q;
+      gen_cm2_start_q <= gen_cm1_start_q;
+    end
+  end
+
+  // Commit: matched only with the table's current epoch of the stream
+  wire cm_hit = gen_lk_wait_q ? lk_hit : gen_lk_hit_q;
+  wire [FR_STREAM_W-1:0] cm_stream = gen_lk_wait_q ? lk_stream : gen_lk_stream_q;
+  wire [FR_EPOCH_W-1:0] cm_epoch = gen_lk_wait_q ? lk_epoch : gen_lk_epoch_q;
+  wire [FR_MASK_W-1:0] cm_mask = gen_lk_wait_q ? lk_mask : gen_lk_mask_q;
+  wire [FR_EPOCH_W-1:0] cm_epoch_now = gen_epochs[cm_stream*FR_EPOCH_W+:FR_EPOCH_W];
+  wire cm_matched = gen_cm2_keyed_q && cm_hit && (cm_epoch == cm_epoch_now);
+  wire cm_commit = gen_cm2_valid_q && gen_cm2_kept_q;
+  wire cm_number = cm_commit && cm_matched;
+  wire [FR_SEQ_W-1:0] cm_seq = cm_matched ? gen_seq[cm_stream*FR_SEQ_W+:FR_SEQ_W] : {FR_SEQ_W{1'b0}};
+
+  wire [FR_GD_W-1:0] cm_desc;
+  assign cm_desc[FR_GD_START_LSB+:FR_GEN_BEAT_W] = gen_cm2_start_q;
+  assign cm_desc[FR_GD_LEN_LSB+:FR_LEN_W] = gen_cm2_len_q;
+  assign cm_desc[FR_GD_SEQ_LSB+:FR_SEQ_W] = cm_seq;
+  assign cm_desc[FR_GD_TAG] = cm_matched;
+  assign cm_desc[FR_GD_VLAN] = gen_cm2_vlan_q;
+  assign cm_desc[FR_GD_MASK_LSB+:FR_MASK_W] = cm_matched ? cm_mask : cfg_default_ports;
+
+  always @(posedge clk) begin
+    if (cm_commit) begin
+      gen_desc_mem_q[gen_tail_q[FR_DESC_IDX_W-1:0]] <= cm_desc;
+    end
+  end
+
+  // Sequence numbers. The increment lands one edge after the commit, which
+  // keeps the lookup answer off the counters' carry chains. The next matched
+  // frame commits four edges later at the earliest. An install of the same
+  // stream in the commit edge or the one after wins, because the frame was
+  // looked up under the entry it replaces.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_num_valid_q  <= 1'b0;
+      gen_num_stream_q <= {FR_STREAM_W{1'b0}};
+    end else begin
+      gen_num_valid_q  <= cm_number && !(inst_valid && (inst_stream == cm_stream));
+      gen_num_stream_q <= cm_stream;
+    end
+  end
+
+  genvar stream;
+  generate
+    for (stream = 0; stream < FR_STREAMS; stream = stream + 1) begin : g_seq
+      localparam [FR_STREAM_W-1:0] STREAM_ID = stream;
+
+      reg [FR_SEQ_W-1:0] gen_seq_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          gen_seq_q <= {FR_SEQ_W{1'b0}};
+        end else if (inst_valid && (inst_stream == STREAM_ID)) begin
+          gen_seq_q <= {FR_SEQ_W{1'b0}};
+        end else if (gen_num_valid_q && (gen_num_stream_q == STREAM_ID)) begin
+          gen_seq_q <= gen_seq_q + 1'b1;
+        end
+      end
+
+      assign gen_seq[stream*FR_SEQ_W+:FR_SEQ_W] = gen_seq_q;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_tail_q          <= {FR_DESC_PTR_W{1'b0}};
+      gen_cnt_frame_q     <= 1'b0;
+      gen_cnt_abort_q     <= 1'b0;
+      gen_cnt_len_err_q   <= 1'b0;
+      gen_cnt_unmatched_q <= 1'b0;
+      gen_cnt_sent_q      <= 1'b0;
+      gen_cnt_stream_q    <= {FR_STREAM_W{1'b0}};
+      gen_rd_slot_q       <= 1'b0;
+    end else begin
+      if (cm_commit) begin
+        gen_tail_q <= gen_tail_q + DESC_ONE;
+      end
+      gen_cnt_frame_q <= gen_cm2_valid_q;
+      gen_cnt_abort_q <= gen_cm2_valid_q && !gen_cm2_off_q && gen_cm2_abort_q;
+      gen_cnt_len_err_q <= gen_cm2_valid_q && !gen_cm2_off_q && !gen_cm2_abort_q && !gen_cm2_kept_q;
+      gen_cnt_unmatched_q <= cm_commit && !cm_matched;
+      gen_cnt_sent_q <= cm_number;
+      gen_cnt_stream_q <= cm_stream;
+      gen_rd_slot_q <= !gen_rd_slot_q;
+    end
+  end
+
+  // Gen buffer
+  wire ram_rd_en = gen_rd_slot_q ? b_rd_en : a_rd_en;
+  wire [FR_GEN_ROW_W-1:0] ram_rd_addr = gen_rd_slot_q ? b_rd_addr : a_rd_addr;
+  wire [ FR_ROW_W-1:0] ram_wr_mask = gen_wr_beat_q[0] ? {{FR_DATA_W{1'b1}}, {FR_DATA_W{1'b0}}} :
+      {{FR_DATA_W{1'b0}}, {FR_DATA_W{1'b1}}};
+
+  mms_ram_1r1w_sync #(
+      .WIDTH (FR_ROW_W),
+      .DEPTH (FR_GEN_ROWS),
+      .ADDR_W(FR_GEN_ROW_W)
+  ) u_buffer (
+      .clk    (clk),
+      .wr_en  (gen_wr_valid_q),
+      .wr_addr(gen_wr_beat_q[FR_GEN_BEAT_W-1:1]),
+      .wr_mask(ram_wr_mask),
+      .wr_data({gen_wr_data_q, gen_wr_data_q}),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(rd_data)
+  );
+
+  assign s_tready        = gen_tready_q;
+  assign lk_valid        = gen_lk_valid_q;
+  assign lk_key          = gen_lk_key_q;
+  assign cnt_frame       = gen_cnt_frame_q;
+  assign cnt_abort       = gen_cnt_abort_q;
+  assign cnt_len_err     = gen_cnt_len_err_q;
+  assign cnt_unmatched   = gen_cnt_unmatched_q;
+  assign cnt_sent_valid  = gen_cnt_sent_q;
+  assign cnt_sent_stream = gen_cnt_stream_q;
+  assign desc_tail       = gen_tail_q;
+  assign a_desc_rd_data  = gen_desc_mem_q[a_desc_rd_idx];
+  assign b_desc_rd_data  = gen_desc_mem_q[b_desc_rd_idx];
+  assign rd_slot         = gen_rd_slot_q;
+
+endmodule
