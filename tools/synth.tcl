@@ -47,8 +47,13 @@ read_sdc $sdc
 # Build
 # The reports time ideal clocks, so the estimate of the clock tree is turned
 # off. With it, paths from ports get the tree's delay as spare time and are
-# built slower than the reports allow.
-set_layout_estimate -figures {latency 0}
+# built slower than the reports allow. MMS_SYN_AIM is the share of the period
+# that the build aims at (tools/synth.mk).
+set aim 1
+if {[info exists ::env(MMS_SYN_AIM)]} {
+  set aim $::env(MMS_SYN_AIM)
+}
+set_layout_estimate -figures [list latency 0 aim $aim]
 synthesize -effort high
 write_netlist $outdir/$top.v
 

@@ -18,5 +18,6 @@ PNR := laypnr
 
 SYN_LINT_RULES := --rules chip --no-latches
 
-# $(call syn_lint,FILELIST,TOP): read the design as synthesis does and refuse latches, loops, undriven and multiply driven nets
-syn_lint = $(SYN) lint --top $(2) $(SYN_LINT_RULES) -f $(1)
+# $(call syn_lint,FILELIST,TOP,MODELS,MACROS): read the design as synthesis does and refuse latches, loops, undriven and multiply driven nets.
+# MODELS are simulation models of macros, read as trusted and not judged, and the MACROS stay black boxes.
+syn_lint = $(SYN) lint --top $(2) $(SYN_LINT_RULES) $(addprefix --ours ,$(3)) $(addprefix --blackbox ,$(4)) -f $(1)
