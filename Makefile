@@ -23,7 +23,14 @@ endif
 include tools/tools.mk
 
 # Shipped blocks, each with its file list rtl/<top>.f
-RTL_TOPS := mms_rx mms_tx
+RTL_TOPS := mms_rx mms_tx mms_frer
+
+# The PDK's macros and our simulation models of them. The file lists ship
+# without the models, so lint reads them as library files and the synthesis
+# lint keeps the macros as black boxes. Blocks without macros lint as before.
+MACROS := fakeregfile_128x64
+MACRO_MODELS := dv/models/fakeregfile_128x64.v
+
 RESULTS := build/results
 TEST_TIMEOUT ?= 1500
 
@@ -45,15 +52,15 @@ all: lint test elab
 # Lint of the shipped builds
 lint:
 	@for top in $(RTL_TOPS); do \
-	  verilator --lint-only -Wall -f rtl/$$top.f --top-module $$top || exit 1; \
-	  slang -f rtl/$$top.f --top $$top -Wextra -Werror || exit 1; \
+	  verilator --lint-only -Wall -f rtl/$$top.f $(addprefix -v ,$(MACRO_MODELS)) --top-module $$top || exit 1; \
+	  slang -f rtl/$$top.f $(addprefix -v ,$(MACRO_MODELS)) --top $$top -Wextra -Werror || exit 1; \
 	done
 
 # Synthesis lint: no latch, combinational loop, undriven or multiply driven net
 elab:
 	@mkdir -p build/elab
 	@status=0; for top in $(RTL_TOPS); do \
-	  if $(call syn_lint,rtl/$$top.f,$$top) > build/elab/$$top.log 2>&1; then \
+	  if $(call syn_lint,rtl/$$top.f,$$top,$(MACRO_MODELS),$(MACROS)) > build/elab/$$top.log 2>&1; then \
 	    cat build/elab/$$top.log; echo "elab: $$top passed"; \
 	  else \
 	    cat build/elab/$$top.log; echo "elab: $$top FAILED"; status=1; \

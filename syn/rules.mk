@@ -1,4 +1,4 @@
-# Synthesis and timing of one block at the slow corner, outside CI (SYN_TOP=mms_rx or mms_tx)
+# Synthesis and timing of one block at the slow corner, outside CI (SYN_TOP=mms_rx, mms_tx or mms_frer)
 
 include tools/synth.mk
 
@@ -16,6 +16,12 @@ SYN_LIBS := \
   $(SYN_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+
+# Register-file macros, black boxes timed by their Liberty view. That view
+# gives times in ns and loads in pF, and the first library read sets the
+# units, so the macros come after the standard cells.
+SYN_MACRO_LIBS_mms_frer := $(SYN_LIB_DIR)/fakeregfile_128x64.lib
+SYN_LIBS += $(SYN_MACRO_LIBS_$(SYN_TOP))
 
 .PHONY: synth
 

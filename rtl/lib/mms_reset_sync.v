@@ -7,7 +7,11 @@ module mms_reset_sync (
 
   localparam integer STAGES = 2;
 
+  // The last stage is the asynchronous reset of the registers behind it, and
+  // lint takes that for a mix of synchronous and asynchronous use of one net
+  /* verilator lint_off SYNCASYNCNET */
   reg [STAGES-1:0] sync;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
