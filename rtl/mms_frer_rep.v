@@ -124,6 +124,9 @@ module mms_frer_rep #(
 
   // Discard mode and counters
   reg rep_disc_q;
+  reg rep_flush_q;
+  reg rep_flush_open_q;
+  reg [FR_DESC_PTR_W-1:0] rep_skip_end_q;
   reg rep_close_q;
   reg [FR_STALL_W-1:0] rep_stall_q;
   reg rep_cnt_sent_q;
@@ -148,23 +151,30 @@ module mms_frer_rep #(
   // Fetch, one row in each of our read slots
   wire fifo_empty = rep_fifo_count_q == {FIFO_CNT_W{1'b0}};
   wire fifo_room = rep_fifo_count_q <= FIFO_ROOM_MAX;
-  wire fetch_go = !rep_disc_q && rd_slot_mine && rep_q0_valid_q && fifo_room;
+  wire skipping = rep_disc_q || rep_flush_q;
+  wire fetch_go = !skipping && rd_slot_mine && rep_q0_valid_q && fifo_room;
   wire fetch_pair = !q0_odd && !q0_left_one;
   wire fetch_next = !q0_odd && q0_left_one && q1_adjacent;
   wire [FR_GEN_BEAT_W-1:0] fetch_beats = fetch_pair ? BEATS_TWO : BEATS_ONE;
   wire q0_done = fetch_go && (q0_left_one || (fetch_pair && q0_left_two));
   wire q1_done = fetch_go && fetch_next && q1_left_one;
 
-  // Discard mode: skip the queue head once the FIFO is drained
+  // Discard mode: skip the queue head once the FIFO is drained. After the
+  // exit we keep skipping up to the tail seen in the cycle after it, so that
+  // every frame committed up to the exit edge is skipped, however many were
+  // queued behind the stalled beat.
   wire disc_exit;
-  wire skip_go = rep_disc_q && !disc_exit && fifo_empty && !rep_rd_valid_q && rep_q0_valid_q;
+  wire skip_go = skipping && fifo_empty && !rep_rd_valid_q && rep_q0_valid_q;
+  wire flush_hold = rep_flush_q && !rep_flush_open_q;
+  wire [FR_DESC_PTR_W-1:0] pf_limit = flush_hold ? rep_skip_end_q : desc_tail;
+  wire flush_done = (rep_pf_ptr_q == pf_limit) && !rep_q0_valid_q;
   wire pop_first = q0_done || skip_go;
   wire pop_second = q1_done;
 
   // Prefetch, one descriptor per cycle while the queue has room
   wire q0_kept = pop_second ? 1'b0 : (pop_first ? rep_q1_valid_q : rep_q0_valid_q);
   wire q1_kept = pop_first ? 1'b0 : rep_q1_valid_q;
-  wire pf_go = (rep_pf_ptr_q != desc_tail) && !q1_kept;
+  wire pf_go = (rep_pf_ptr_q != pf_limit) && !q1_kept;
   wire pf_mine = desc_rd_data[FR_GD_MASK_LSB+PORT];
   wire pf_push = pf_go && pf_mine;
   wire [FR_LEN_W-1:0] pf_len = desc_rd_data[FR_GD_LEN_LSB+:FR_LEN_W];
@@ -339,6 +349,9 @@ module mms_frer_rep #(
     if (!fmt_last) fmt_keep = 4'b1111;
   end
 
+  // Lanes past the end of a last beat leave as zero
+  wire [FR_DATA_W-1:0] fmt_lanes = {{8{fmt_keep[3]}}, {8{fmt_keep[2]}}, {8{fmt_keep[1]}}, 8'hFF};
+
   wire [FR_TX_TUSER_W-1:0] fmt_user = rep_fmt_busy_q ? {FR_TX_TUSER_W{1'b0}} :
       {{(FR_TX_TUSER_W - FR_LEN_W) {1'b0}}, start_len};
 
@@ -419,7 +432,7 @@ module mms_frer_rep #(
       rep_close_q     <= 1'b0;
     end else if (fmt_fire) begin
       rep_out_valid_q <= 1'b1;
-      rep_out_data_q  <= fmt_data;
+      rep_out_data_q  <= fmt_data & fmt_lanes;
       rep_out_keep_q  <= fmt_keep;
       rep_out_last_q  <= fmt_last;
       rep_out_user_q  <= fmt_user;
@@ -440,15 +453,24 @@ module mms_frer_rep #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rep_disc_q     <= 1'b0;
-      rep_stall_q    <= {FR_STALL_W{1'b0}};
-      rep_cnt_sent_q <= 1'b0;
-      rep_cnt_skip_q <= 1'b0;
+      rep_disc_q       <= 1'b0;
+      rep_flush_q      <= 1'b0;
+      rep_flush_open_q <= 1'b0;
+      rep_skip_end_q   <= {FR_DESC_PTR_W{1'b0}};
+      rep_stall_q      <= {FR_STALL_W{1'b0}};
+      rep_cnt_sent_q   <= 1'b0;
+      rep_cnt_skip_q   <= 1'b0;
     end else begin
       if (disc_enter) begin
         rep_disc_q <= 1'b1;
       end else if (disc_exit) begin
         rep_disc_q <= 1'b0;
+      end
+
+      rep_flush_q      <= disc_exit || (rep_flush_q && !flush_done);
+      rep_flush_open_q <= disc_exit;
+      if (!flush_hold) begin
+        rep_skip_end_q <= desc_tail;
       end
 
       if (!rep_out_valid_q || m_tready) begin

@@ -24,7 +24,8 @@ module mms_frer_rep_checker (
     input logic [ 2:0] rep_fifo_count_q,
     input logic [ 2:0] avail,
     input logic        fifo_pop,
-    input logic        fetch_next
+    input logic        fetch_next,
+    input logic        rep_flush_q
 );
 
   // The shared include holds constants for every unit
@@ -49,6 +50,18 @@ module mms_frer_rep_checker (
       default: return 0;
     endcase
   endfunction
+
+  function automatic logic [31:0] lane_mask(logic [3:0] keep);
+    for (int lane = 0; lane < 4; lane++) lane_mask[8*lane+:8] = {8{keep[lane]}};
+  endfunction
+
+  // Cycles spent skipping after the exit
+  int unsigned flush_run;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flush_run <= 0;
+    else flush_run <= rep_flush_q ? flush_run + 1 : 0;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,6 +114,12 @@ module mms_frer_rep_checker (
 
   a_keep_mid :
   assert property (@(posedge clk) disable iff (!rst_n) m_tvalid && !m_tlast |-> m_tkeep == 4'b1111);
+
+  a_lanes_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tvalid && m_tlast |-> (m_tdata & ~lane_mask(
+      m_tkeep
+  )) == '0);
 
   a_keep_last :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -167,7 +186,20 @@ module mms_frer_rep_checker (
   ) && !frame_open);
 
   a_skip_in_discard :
-  assert property (@(posedge clk) disable iff (!rst_n) cnt_skipped |-> discard_mode || $past(discard_mode));
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_skipped |-> discard_mode || $past(
+      discard_mode || rep_flush_q
+  ));
+
+  // After the exit only the frames queued up to then are skipped, one per
+  // cycle, and nothing is read or sent meanwhile
+  a_flush_after_exit :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(rep_flush_q) |-> $fell(discard_mode));
+
+  a_flush_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_flush_q |-> !rd_en && !m_tvalid);
+
+  a_flush_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_run <= FR_DESC_DEPTH + 2);
 
   a_sent_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -205,6 +237,10 @@ module mms_frer_rep_checker (
   cover property (@(posedge clk) disable iff (!rst_n) $rose(discard_mode) && m_tlast);
   c_skip :
   cover property (@(posedge clk) disable iff (!rst_n) cnt_skipped);
+  c_skip_after_exit :
+  cover property (@(posedge clk) disable iff (!rst_n) cnt_skipped && !discard_mode && !$past(
+      discard_mode
+  ));
   c_shared_row :
   cover property (@(posedge clk) disable iff (!rst_n) rd_en && fetch_next);
   c_back_to_back :
@@ -235,5 +271,6 @@ bind mms_frer_rep mms_frer_rep_checker u_rep_checker (
     .rep_fifo_count_q(rep_fifo_count_q),
     .avail           (avail),
     .fifo_pop        (fifo_pop),
-    .fetch_next      (fetch_next)
+    .fetch_next      (fetch_next),
+    .rep_flush_q     (rep_flush_q)
 );
