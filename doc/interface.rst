@@ -2019,3 +2019,1241 @@ Where requests meet
      - either value of ``PRE_EN`` may apply (order free)
    * - an express frame whose first beat is a length-error beat, while a breakable fragment is sent
      - the frame is offered, so it can break the fragment, and is then dropped without a line word
+
+
+Halloysite-MMS frame replication and elimination block: interface specification
+###############################################################################
+
+mms_frer is an IEEE 802.1CB frame replication and elimination unit for the
+chip's two line ports, with the vector recovery algorithm. On the send side it
+takes frames from the host on ``s_gen``, identifies their stream, gives each
+frame of a stream the next sequence number in an R-TAG and sends a copy to each
+line port on ``m_a`` and ``m_b``. On the receive side it takes the frames of
+both line ports on ``s_a`` and ``s_b``, identifies their stream, reads the
+R-TAG, and passes the first copy of each sequence number to the host on
+``m_rcv`` while it discards the other copies. The block is usable alone. Its
+line port inputs use the express stream format of the receive block and its
+other streams the client format of the transmit block, so the chip can place it
+between them.
+
+This part follows the conventions of the receive part. There is one clock
+(``clk``, 312.5 MHz) and one active-low asynchronous reset (``rst_n``). *Cycle
+n* is the clock period that ends at rising edge n, and a value is *sampled in
+cycle n* when it is taken at edge n. Octet n of a frame is in beat n / 4
+(rounded down), lane n mod 4, and lane n is bits 8n+7..8n. Everything here is
+visible at the ports and registers and is what the reference model and the
+tests are written from. Some timing figures are bounds rather than exact
+counts, and a test relies on the bound only. Where this part and the RTL
+disagree, this part decides which one is fixed.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock, 312.5 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low, also the reset of the peers of all six streams and of the APB master (see Reset)
+   * - ``s_a_tvalid``, ``s_a_tready``
+     - in, out
+     - 1, 1
+     - frames from line port A, handshake
+   * - ``s_a_tdata``, ``s_a_tkeep``
+     - in
+     - 32, 4
+     - data, first octet in lane 0
+   * - ``s_a_tlast``, ``s_a_tuser``
+     - in
+     - 1, 72
+     - end of frame, and ``{timestamp[63:0], status[7:0]}`` (see Line port inputs)
+   * - ``s_b_*``
+     - as above
+     - as above
+     - frames from line port B, same signals as ``s_a``
+   * - ``m_rcv_tvalid``, ``m_rcv_tready``
+     - out, in
+     - 1, 1
+     - passed frames to the host, handshake
+   * - ``m_rcv_tdata``, ``m_rcv_tkeep``
+     - out
+     - 32, 4
+     - data
+   * - ``m_rcv_tlast``, ``m_rcv_tuser``
+     - out
+     - 1, 80
+     - end of frame, and ``tuser`` with the length, abort bit and timestamp (see Outputs)
+   * - ``s_gen_tvalid``, ``s_gen_tready``
+     - in, out
+     - 1, 1
+     - frames from the host, handshake
+   * - ``s_gen_tdata``, ``s_gen_tkeep``
+     - in
+     - 32, 4
+     - data
+   * - ``s_gen_tlast``, ``s_gen_tuser``
+     - in
+     - 1, 16
+     - end of frame, and ``tuser`` with the length on the first beat and the abort bit on the last
+   * - ``m_a_tvalid``, ``m_a_tready``
+     - out, in
+     - 1, 1
+     - replicated frames to line port A's transmitter, handshake
+   * - ``m_a_tdata``, ``m_a_tkeep``
+     - out
+     - 32, 4
+     - data
+   * - ``m_a_tlast``, ``m_a_tuser``
+     - out
+     - 1, 16
+     - end of frame, and ``tuser`` as on ``s_gen``
+   * - ``m_b_*``
+     - as above
+     - as above
+     - replicated frames to line port B's transmitter, same signals as ``m_a``
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB3 control
+   * - ``paddr``, ``pwdata``
+     - in
+     - 12, 32
+     - APB3 byte address and write data
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - APB3 read data, ready and error
+
+Streams
+=======
+
+Format
+------
+
+All six streams follow AXI4-Stream and carry whole frames without FCS. A beat
+is taken at an edge that samples ``tvalid`` and ``tready`` high. Every beat but
+the last of a frame has ``tkeep`` = 0xF, and the last beat has 0x1, 0x3, 0x7 or
+0xF, so it carries 1 to 4 octets from lane 0. The senders on ``s_a`` and
+``s_b`` must keep to this rule. On ``s_gen`` a beat that breaks it makes the
+frame a length error (see Send side). On the three outputs, once ``tvalid`` is
+high it stays high, and ``tdata``, ``tkeep``, ``tlast`` and ``tuser`` stay
+constant, until a cycle in which ``tready`` is high. The lanes of a last beat
+beyond its ``tkeep`` are don't-care on the inputs and zero on the outputs.
+
+Line port inputs
+----------------
+
+``s_a`` and ``s_b`` take the receive block's express stream. The frame's
+timestamp is ``tuser[71:8]`` of its first beat, and its status is
+``tuser[0]`` of its last beat, good when set. The other status bits and
+``tuser`` on the other beats are ignored. ``s_a_tready`` and ``s_b_tready``
+come from registers and are high whenever the block is out of reset, so each
+port takes a beat in each cycle. A frame that cannot be kept is taken and
+dropped (see Receive side). The frame length is counted from the beats, four
+octets per beat and the last beat by its ``tkeep``.
+
+Host input
+----------
+
+``s_gen`` takes the transmit block's client stream. ``tuser[13:0]`` on the
+first beat is the frame length L in octets, and ``tuser[15]`` on the last beat
+is the abort bit. ``tuser`` is ignored on every other beat, and ``tuser[14]``
+is always ignored. A one-beat frame carries both fields. ``s_gen_tready`` is
+given under Send buffer.
+
+Outputs
+-------
+
+.. list-table:: ``tuser`` of the output streams
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - stream
+     - bits
+     - contents
+   * - ``m_rcv``
+     - 13:0
+     - frame length in octets, as sent on ``m_rcv``, on the first beat, and 0 on every other beat
+   * - ``m_rcv``
+     - 15:14
+     - always 0. The abort bit is never set on ``m_rcv``
+   * - ``m_rcv``
+     - 79:16
+     - timestamp of the passed copy, on every beat
+   * - ``m_a``, ``m_b``
+     - 13:0
+     - frame length in octets, as sent, on the first beat, and 0 on every other beat
+   * - ``m_a``, ``m_b``
+     - 14
+     - always 0
+   * - ``m_a``, ``m_b``
+     - 15
+     - abort bit, set only on the closing beat of a frame cut in discard mode
+
+So ``m_rcv`` can feed a transmit block's client input as well as the host, and
+``m_a`` and ``m_b`` feed the two line transmitters directly.
+
+Frame layout
+============
+
+A frame is DA (octets 0 to 5) and SA (6 to 11), then optionally one VLAN tag,
+then the rest. A frame has a *VLAN tag* when it has at least 16 octets and
+octets 12 and 13 are 0x81 and 0x00. The VID is then octet 14 bits 3:0 (VID
+bits 11:8) and octet 15 (VID bits 7:0). The priority and DEI bits of the TCI
+are not used.
+
+The R-TAG (IEEE 802.1CB-2017) is six octets at position p, which is 16 in a
+frame with a VLAN tag and 12 otherwise.
+
+.. list-table:: R-TAG at position p
+   :header-rows: 1
+   :widths: 20 80
+
+   * - octets
+     - contents
+   * - p, p + 1
+     - EtherType 0xF1C1, 0xF1 first
+   * - p + 2, p + 3
+     - reserved, 0x00 0x00 when sent. They are not checked on receipt
+   * - p + 4, p + 5
+     - sequence number, most significant octet first
+
+A received frame is *tagged* when octets p and p + 1 are present and equal
+0xF1 and 0xC1. Its sequence number is ``{octet p + 4, octet p + 5}``. A tagged
+frame with fewer than p + 6 octets has an *encoding error*. For example, an
+18-octet frame without a VLAN tag and with 0xF1C1 at octets 12 and 13 is a
+good tagged frame, and a 17-octet one is an encoding error. Octets 12 and 13
+of a 14- or 15-octet frame are always taken as a possible R-TAG, since such a
+frame has no VLAN tag. Tagged, sequence number and encoding error are used only
+for frames of matched recovery streams.
+
+Stream identification
+=====================
+
+Keys and tables
+---------------
+
+Streams are identified by 802.1CB's null stream identification. The *key* of a
+frame is {DA, VLAN tag present, VID}, with VID 0 when there is no VLAN tag. A
+frame with fewer than 14 octets has no key and is always unmatched.
+
+The block has two tables of 16 entries, the recovery table for ``s_a`` and
+``s_b`` and the generation table for ``s_gen``, and entry i of a table is
+*stream i* of that side. An entry holds a valid bit and a key, and a
+generation entry also an egress mask. A frame *hits* entry i when the entry is
+valid and its key equals the frame's key, all 61 bits. When several entries
+hit, the lowest index wins. An entry installed without a VLAN tag stores VID 0,
+so it matches frames without a VLAN tag only.
+
+Lookup instant. Let edge k be the edge that takes beat 3 of a frame (octets 12
+to 15, the last beat of a 14- or 15-octet frame). The frame is looked up
+against the table as it stands after edge k, and the result holds for the
+whole frame, whatever is installed later.
+
+Installs
+--------
+
+Software writes an entry's DA, VLAN and mask fields into the staging registers
+of its table and then writes the table's ``INSTALL`` register with the entry
+index and the valid bit. The write that completes at edge w installs the whole
+entry at that edge, in one step, so a lookup sees the entry either as it was or
+as installed, not a mix. The staging registers keep their values. An
+install with the valid bit clear removes the entry.
+
+An install of entry i, with the valid bit set or clear, starts stream i
+afresh:
+
+* Recovery table: stream i's record is reset (TakeAny set, RecovSeqNum 0, an
+  empty history and its seven counters 0), and its reset timer is stopped.
+  The timer stays stopped until the first reloading pass of the new stream,
+  even when a frame of the old stream is decided around the install. The
+  stream's settings (``RCVY_CFG``, ``RESET_TICKS``) are kept.
+* Generation table: stream i's GenSeqNum and ``GEN_SENT`` count go to 0.
+
+Each entry has a 2-bit install epoch, which advances (modulo 4) with every
+install and reads in the table read-back. A frame carries the epoch of the
+entry it hit, and a frame whose lookup used an entry as it was before an
+install of that entry is handled as *unmatched* if it is applied after the
+install. It does not take the new stream's record or sequence numbers. In port
+terms, for an install that completes at edge w:
+
+.. list-table:: Frames around an install of their entry
+   :header-rows: 1
+   :widths: 40 60
+
+   * - frame
+     - handled as
+   * - beat 3 taken at edge w or later
+     - the new entry
+   * - on ``s_gen``, beat 3 taken at edge w - 1 or earlier and last beat at edge w or later
+     - unmatched
+   * - on ``s_gen``, last beat taken at edge w - 2 or earlier
+     - the old stream, with the old stream's next GenSeqNum
+   * - on ``s_gen``, last beat taken at edge w - 1
+     - the old stream or unmatched (free)
+   * - on ``s_a`` or ``s_b``, beat 3 taken at edge w - 1 or earlier and last beat at edge w or later
+     - unmatched
+   * - on ``s_a`` or ``s_b``, last beat taken at edge w - 8 or earlier, with no other event waiting
+     - the old stream (the install then resets the record it used)
+   * - any other frame on ``s_a`` or ``s_b``
+     - the old stream or unmatched (free)
+
+Tests that need one outcome keep clear of the free cases. The epoch has two
+bits, so a frame that sees four or more installs of its entry after its lookup
+and before it is applied (its commit on ``s_gen``) may be handled as matched.
+Tests do not install one entry four times while a frame that hit it is arriving
+or waiting for its decision.
+
+Receive side
+============
+
+Taking frames
+-------------
+
+Each line port takes whole frames. A frame is *kept* unless one of the
+following drops it, and the first rule that applies decides its counter. Every
+frame whose last beat is taken counts in ``FRAMES`` of its port, whatever its
+outcome.
+
+.. list-table:: Receive drops, in order of precedence
+   :header-rows: 1
+   :widths: 40 60
+
+   * - condition
+     - counter
+   * - ``CTRL.RCV_EN`` was 0 when the frame's first beat was taken
+     - none besides ``FRAMES``
+   * - more than 2,000 octets (*oversize*)
+     - ``OVERSIZE``
+   * - status bit 0 of the last beat clear (*bad*)
+     - ``BAD``
+   * - no room in the port's buffer or no free descriptor (see Receive buffers)
+     - ``NO_ROOM``
+
+A dropped frame leaves no trace beyond its counters. It makes no recovery
+event and does not reach ``m_rcv``.
+
+Receive buffers
+---------------
+
+Each line port has its own buffer of 2,048 beats (8,192 octets) and 32
+descriptors. Frames are packed beat after beat whatever their length, so a
+frame of n octets holds ceil(n / 4) beats, and four frames of 2,000
+octets always fit. The buffer *holds* the beats of its kept frames that have
+not been released, plus the beats stored so far of the frame being received. A
+beat that finds 2,048 beats held is not stored and its frame is dropped for no
+room. At the frame's last beat, when 32 kept frames are held, the frame is
+dropped for no room too. The beats of a dropped frame are freed no later than
+its last beat, and an oversize frame never holds more than 501 beats.
+
+Kept frames are released strictly in the order in which they closed on their
+port. A discarded frame is released as soon as it is decided and all earlier
+kept frames of its port are released, whether or not ``m_rcv`` is busy. A
+passed frame is released no later than the edge that takes its last beat on
+``m_rcv``. The egress reads up to 10 beats ahead of ``m_rcv``, so a passed
+frame can be released while up to 10 beats, its own last ones and those of
+earlier frames, have still to leave. Tests that expect a ``NO_ROOM`` drop, or
+none, keep a margin of 10 beats and one descriptor around these instants.
+
+Note that a passed frame waiting for ``m_rcv`` also holds back the release of
+the discarded frames behind it on its port. While ``m_rcv_tready`` is low the
+buffers fill and the ports then drop frames for no room.
+
+Recovery events
+---------------
+
+Each kept frame is one *frame event* for the recovery engine, which decides
+whether it passes or is discarded. A frame *closes* at the edge that takes its
+last beat. Frame events are applied in the order in which their frames closed,
+and when frames of ``s_a`` and ``s_b`` close at the same edge, the ``s_a``
+frame goes first. The order of frames on ``m_rcv`` follows from this (see Host
+egress).
+
+A frame event is for *stream i* when the frame hit recovery entry i and is not
+made unmatched by an install. Otherwise it is *unmatched*. An unmatched frame
+always passes and counts in ``UNMATCHED`` of its port, and no recovery state
+changes. This includes frames of fewer than 14 octets and frames that were
+looked up before an install of their entry.
+
+Sequence recovery
+=================
+
+Records and settings
+--------------------
+
+Each recovery stream has one record: TakeAny, RecovSeqNum (16 bits), a
+SequenceHistory of up to 32 bits, and seven 32-bit wrapping counters. Bit 0 of
+the history stands for RecovSeqNum itself and bit j for RecovSeqNum - j. After
+reset each record has TakeAny set, RecovSeqNum 0, an empty history and zero
+counters. Each stream has three settings:
+
+.. list-table:: Stream settings
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - setting
+     - reset
+     - meaning
+   * - history length H (``RCVY_CFG.HIST_LEN``)
+     - 32
+     - frerSeqRcvyHistoryLength, 2 to 32
+   * - TakeNoSequence (``RCVY_CFG.TAKE_NO_SEQ``)
+     - 0
+     - pass untagged frames of the stream
+   * - reset time R (``RESET_TICKS``)
+     - 2,000
+     - ticks from the last reloading pass to the stream's reset, 0 to 65,535
+
+Decisions
+---------
+
+The engine runs the vector recovery algorithm of IEEE 802.1CB-2017, 7.4.3.4,
+with a sequence space of 65,536. For a frame event of stream s with sequence
+number n, the first row that applies decides. delta is (n - RecovSeqNum) modulo
+65,536 read as a signed number from -32,768 to 32,767.
+
+.. list-table:: Decision for a frame event of a matched stream
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - case
+     - decision
+     - effect on the record
+   * - encoding error
+     - discard
+     - none. ``ENC_ERR`` of the port counts
+   * - untagged, TakeNoSequence set
+     - pass
+     - ``PASSED`` + 1. Nothing else changes, and the timer is not reloaded
+   * - untagged, TakeNoSequence clear
+     - discard
+     - ``TAGLESS`` + 1
+   * - tagged, TakeAny set
+     - pass
+     - TakeAny cleared, RecovSeqNum = n, history = 1 (bit 0 alone), ``PASSED`` + 1, timer reloaded
+   * - tagged, \|delta\| >= H (delta = -32,768 included)
+     - discard
+     - ``ROGUE`` + 1
+   * - tagged, 0 < delta < H
+     - pass
+     - see Advancing the history. ``PASSED`` + 1, ``OUT_OF_ORDER`` + 1 when delta is not 1, timer reloaded
+   * - tagged, -H < delta <= 0, history bit -delta set
+     - discard
+     - ``DISCARDED`` + 1 (a duplicate)
+   * - tagged, -H < delta <= 0, history bit -delta clear
+     - pass
+     - history bit -delta set, ``PASSED`` + 1, ``OUT_OF_ORDER`` + 1, timer reloaded
+
+Advancing the history. For 0 < delta < H the history bits H - delta to H - 1
+leave the window, and each of them that is clear counts once in ``LOST``. The
+new history is the old one shifted up by delta with bit 0 set, and RecovSeqNum
+becomes n. History bits at or above H are never consulted, and they are cleared
+whenever the record is written. Note that after TakeAny the history holds bit 0
+alone, so the first advances of a stream also count the empty positions behind
+its first frame in ``LOST`` (two in the example below).
+
+Each decision of a matched stream counts in one of ``PASSED``,
+``DISCARDED``, ``ROGUE``, ``TAGLESS`` and the port's ``ENC_ERR``.
+
+Example, H = 4
+--------------
+
+The stream starts after reset. The history is written with bit 3 on the left.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 12 14 12 42
+
+   * - n
+     - delta
+     - decision
+     - RecovSeqNum
+     - history
+     - counters
+   * - 10
+     - (TakeAny)
+     - pass
+     - 10
+     - 0001
+     - ``PASSED`` 1
+   * - 10
+     - 0
+     - discard
+     - 10
+     - 0001
+     - ``DISCARDED`` 1
+   * - 12
+     - 2
+     - pass
+     - 12
+     - 0101
+     - ``PASSED`` 2, ``OUT_OF_ORDER`` 1, ``LOST`` 2 (bits 2 and 3 were clear)
+   * - 11
+     - -1
+     - pass
+     - 12
+     - 0111
+     - ``PASSED`` 3, ``OUT_OF_ORDER`` 2
+   * - 11
+     - -1
+     - discard
+     - 12
+     - 0111
+     - ``DISCARDED`` 2
+   * - 16
+     - 4
+     - discard
+     - 12
+     - 0111
+     - ``ROGUE`` 1
+   * - 15
+     - 3
+     - pass
+     - 15
+     - 1001
+     - ``PASSED`` 4, ``OUT_OF_ORDER`` 3, ``LOST`` 3 (of bits 1 to 3, only bit 3 was clear)
+   * - 13
+     - -2
+     - pass
+     - 15
+     - 1101
+     - ``PASSED`` 5, ``OUT_OF_ORDER`` 4
+
+Example, wrap. With H = 32, RecovSeqNum 65,534 and history 0x00000003, a frame
+with n = 1 has delta 3. It passes with ``OUT_OF_ORDER`` + 1, and ``LOST`` counts
+the clear bits among bits 29 to 31, here 3. RecovSeqNum becomes 1 and the
+history 0x00000019. A later frame with n = 65,535 has delta -2 and bit 2 clear,
+so it passes out of order and the history becomes 0x0000001D.
+
+Reset timer
+-----------
+
+Ticks come from a free-running prescaler of ``TICK_CYCLES`` clock cycles (1 ms
+after reset). Let b be edge r + 1 after a reset (see Reset), or edge w + 1
+after a ``TICK_CYCLES`` write that completes at edge w. Ticks fall at edges
+b + k x ``TICK_CYCLES`` for k = 1, 2, and so on, with the value written, until
+the next write. A write restarts the count, so the tick that the old value
+would have given does not come.
+
+Each stream has a counter RemainingTicks and an armed bit. A pass that reloads
+the timer (the rows that say so above) sets RemainingTicks to R + 1 and arms
+it, with the R of that moment. At each tick, every armed stream with
+RemainingTicks above 0 counts down by one. A reload at the edge of a tick wins.
+When an armed stream's counter is 0, the stream's *expiry* is queued. The
+expiry acts only if the stream is still armed with RemainingTicks 0 when it is
+applied. It then sets TakeAny, clears the history, counts ``RESETS`` + 1 and
+disarms the timer, and RecovSeqNum is kept. Otherwise it does nothing.
+
+The reload of R + 1 makes the reset fall between R and R + 1 tick periods after
+the last reloading pass, not earlier, whatever the prescaler's phase. In port
+terms, let the last reloading pass belong to a frame closed at edge k, and let
+t1 and t2 be the (R + 1)-th tick after edge k and after edge k + 8. With no
+other event waiting, frames of the stream closed at edge t1 - 8 or earlier do
+not see the reset, and those closed at edge t2 + 8 or later do. R = 0
+resets the stream at the first tick after the pass. A stream that is TakeAny or
+has just been reset is disarmed and does not reset again, so ``RESETS`` counts
+once per silence. Untagged frames under TakeNoSequence, discarded frames and
+changes of R do not touch a running count.
+
+Under any load an expiry is applied within 96 cycles of the tick that ran the
+count out, by the slot rule of Engine order and access bound. Tests that check
+the edges of the window use a ``TICK_CYCLES`` of at least 64.
+
+Stream commands and counter reads
+---------------------------------
+
+``STREAM_CMD`` sends one command for stream s to the engine:
+
+* RESET acts as an expiry without its condition. It sets TakeAny, clears the
+  history, counts ``RESETS`` + 1 and disarms the timer, and RecovSeqNum is
+  kept.
+* CLEAR sets the stream's seven recovery counters to 0 and leaves its state
+  alone.
+
+The APB write completes (``pready`` high) once the command is applied, so
+every frame that closes after the completing edge sees its result. A read of a
+recovery counter likewise returns the value after all events applied before
+the read, and frames that close after the completing edge are not included.
+A frame that closes during the access is applied before or after the command
+or read (order free). An increment by a frame applied before a CLEAR shows in
+no later read.
+
+Engine order and access bound
+-----------------------------
+
+The engine applies at most one event per clock cycle. Events are frame events,
+stream commands and counter reads (one at a time, from APB), and expiries.
+Each cycle it picks the first of these that can go:
+
+1. in one cycle out of four, the non-frame event (command, read or expiry)
+   that has waited longest, which then keeps first place in the following
+   cycles until it goes,
+2. the next frame event in close order,
+3. the RESET or CLEAR command,
+4. the expiry that was queued first,
+5. the counter read.
+
+An event for stream s waits while the previous event of s was picked less than
+three cycles before. Frames that hit no entry and encoding errors do not wait
+for this. Frame events do not overtake each other, so decisions and ``m_rcv``
+follow close order. With no other event waiting, the event of a frame closed at
+edge k is applied by edge k + 8, and a counter read whose access phase starts
+after that shows it.
+
+The slot of item 1 gives APB a bound even when both ports deliver one-beat
+frames every cycle and all 16 timers expire at once. When the access phase of
+a recovery counter read or a ``STREAM_CMD`` write starts in cycle a, ``pready``
+is high in cycle a + 96 at the latest.
+
+Host egress
+===========
+
+Order
+-----
+
+Passed frames leave on ``m_rcv`` in close order, ``s_a`` before ``s_b`` at the
+same edge, one beat per cycle while ``m_rcv_tready`` is high. A frame is sent
+whole once it has started. Discarded frames do not appear.
+
+Stripping
+---------
+
+When ``CTRL.STRIP`` is set (its reset value) and the frame is tagged and was
+decided as a frame of a matched stream, the six R-TAG octets p to p + 5 are
+removed and the rest moves up by six octets, two lanes and one beat. The length
+on the first beat is then the received length minus 6, and the last beat's
+``tkeep`` follows the new length. Unmatched frames and untagged frames leave
+exactly as received. When ``CTRL.STRIP`` is 0 no frame is changed.
+
+Example without a VLAN tag. A 27-octet tagged frame on ``s_a`` with sequence
+number 0x0005 and payload P0 to P8 leaves as 21 octets (D = DA, S = SA, lanes 0
+to 3 from left to right):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - beat
+     - ``s_a``
+     - ``m_rcv``, stripped
+   * - 0
+     - D0 D1 D2 D3
+     - D0 D1 D2 D3, ``tuser[13:0]`` = 21
+   * - 1
+     - D4 D5 S0 S1
+     - D4 D5 S0 S1
+   * - 2
+     - S2 S3 S4 S5
+     - S2 S3 S4 S5
+   * - 3
+     - F1 C1 00 00
+     - P0 P1 P2 P3
+   * - 4
+     - 00 05 P0 P1
+     - P4 P5 P6 P7
+   * - 5
+     - P2 P3 P4 P5
+     - P8, ``tkeep`` 0x1, last
+   * - 6
+     - P6 P7 P8, ``tkeep`` 0x7, last
+     -
+
+Example with a VLAN tag of VID 100. A 31-octet tagged frame leaves as 25
+octets:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - beat
+     - ``s_b``
+     - ``m_rcv``, stripped
+   * - 0 to 2
+     - DA and SA
+     - DA and SA, ``tuser[13:0]`` = 25 on beat 0
+   * - 3
+     - 81 00 00 64
+     - 81 00 00 64
+   * - 4
+     - F1 C1 00 00
+     - P0 P1 P2 P3
+   * - 5
+     - 00 05 P0 P1
+     - P4 P5 P6 P7
+   * - 6
+     - P2 P3 P4 P5
+     - P8, ``tkeep`` 0x1, last
+   * - 7
+     - P6 P7 P8, ``tkeep`` 0x7, last
+     -
+
+Latency and throughput
+----------------------
+
+The ``m_rcv`` egress is *idle* when it holds no beat, no passed frame waits to
+leave and ``m_rcv_tready`` is high. Take a passed frame closed at edge k with
+the egress idle and no other event ahead of it. That means that no other frame
+closed in the 8 edges before edge k, that for an ``s_b`` frame none closed on
+``s_a`` at edge k, and that between edge k - 8 and edge k + 12 the frame's
+stream has no stream command or counter read in progress and its timer does not
+run out. The first beat of the frame is then valid on ``m_rcv`` no later than
+cycle k + 12. An ``s_b`` frame closing at edge k does not count against an
+``s_a`` frame, which goes first, and commands, reads and expiries of other
+streams do not count either. When no command, read or expiry of any stream is
+waiting, the first beat is valid in cycle k + 10 exactly, or k + 11 for a frame
+of 14 to 16 octets, whose key is complete only with its last beat.
+
+Each command, read or expiry of the frame's own stream that the engine applies
+ahead of it can add up to 3 cycles, and with the egress idle and no other frame
+event waiting the first beat is valid no later than cycle k + 96 in any case.
+With ``m_rcv_tready`` high, a passed frame closed at least 12 cycles before the
+previous frame's last beat leaves ``m_rcv`` follows that frame with no idle
+cycle, whichever ports the two come from.
+
+Send side
+=========
+
+Taking frames
+-------------
+
+``s_gen`` takes whole frames. A frame is *good* unless one of the following
+drops it, and the first rule that applies decides its counter. Every frame
+whose last beat is taken counts in ``GEN_FRAMES``.
+
+.. list-table:: Send drops, in order of precedence
+   :header-rows: 1
+   :widths: 50 50
+
+   * - condition
+     - counter
+   * - ``CTRL.GEN_EN`` was 0 when the frame's first beat was taken
+     - none besides ``GEN_FRAMES``
+   * - the abort bit is set on the last beat
+     - ``GEN_ABORT``
+   * - a *length error*: L is 0 or above 2,000, a beat other than the last has ``tkeep`` other than 0xF, the last beat's ``tkeep`` is not 0x1, 0x3, 0x7 or 0xF, the frame's octet total differs from L, or the frame is matched and L is above 1,994
+     - ``GEN_LEN_ERR``
+
+The 1,994-octet limit for matched frames keeps the tagged frame within the
+2,000 octets that every receiving port accepts. A dropped frame takes no
+sequence number and is not sent. A send frame is not dropped for lack of
+room, because ``s_gen_tready`` holds the host back instead.
+
+Sequence generation
+-------------------
+
+A good frame is *committed* at edge e + 2, where edge e takes its last beat.
+It is *matched* when it hit generation entry s and the entry has not been
+installed up to edge e + 1 since its lookup (see Installs).
+
+* A matched frame takes stream s's GenSeqNum, which then advances by one modulo
+  65,536, and is sent tagged with that number on the ports of the entry's
+  egress mask. ``GEN_SENT`` of stream s counts it.
+* An unmatched frame is sent untagged on the ports of ``CTRL.DEFAULT_PORTS``
+  as it stands after edge e + 1, and counts in ``GEN_UNMATCHED``.
+
+GenSeqNum is 0 after reset and after an install of its entry, so the first
+frame of a stream carries 0, and 65,535 is followed by 0. When a frame of the
+old stream commits at the edge of an install, it takes the old stream's number
+and the new stream still starts at 0. Dropped frames take no number, so the
+numbers on the lines have no gaps. Mask bit 0 selects ``m_a`` and bit 1
+``m_b``. A frame with an empty mask still commits, takes its number and counts,
+and is released without being sent.
+
+Send buffer
+-----------
+
+The send side has one buffer of 1,024 beats (4,096 octets) and 32 descriptors,
+packed as on the receive side. It holds the beats stored so far of the frame
+being received and the beats of the good frames whose last beat has been taken
+and that are not yet released. Such a frame is released once each egress of its
+mask has sent or skipped it, in commit order. The release comes no later than 4
+cycles after the edge that takes the last beat of its last copy. Each egress
+reads up to 12 beats ahead of its port, so the release can also come while up
+to 12 beats have still to leave each egress. A frame being dropped stops
+holding beats by its last beat at the latest and holds no more than 501.
+
+``s_gen_tready`` comes from a register. It is high in cycle n + 1 when, after
+edge n, the buffer holds fewer than 1,024 beats and fewer than 32 good frames
+whose last beat has been taken are held. So the host can send one beat per
+cycle while there is room, and ``s_gen_tready`` also falls when short frames
+use up the descriptors with half the buffer free.
+
+Tag insertion
+-------------
+
+Each egress sends the frames of its mask in commit order, one beat per cycle
+while its ``tready`` is high. When every frame is for the same ports (all for
+A, all for B or all for both) it leaves no idle cycle between frames. When
+frames for A alone and for B alone are interleaved, an egress can leave idle
+cycles between its frames, because both egresses share one read port of the
+buffer and a row may hold only one of its beats. A matched frame gains the R-TAG
+{0xF1, 0xC1, 0x00, 0x00, GenSeqNum high, GenSeqNum low} at position p, after
+octet 11, or after octet 15 when the frame has a VLAN tag. The octets from p on
+move down by six, two lanes and one beat later. The length on the first beat is
+L + 6. An unmatched frame leaves as received, with length L. Both egresses send
+identical copies.
+
+The examples of Stripping run backwards here. The 21-octet frame D0 to S5, P0
+to P8 committed as stream 2 with GenSeqNum 5 leaves on ``m_a`` and ``m_b`` as
+the 27-octet frame shown there on ``s_a``, with beats 0 to 2 unchanged, beat 3
+F1 C1 00 00, beat 4 00 05 P0 P1, beat 5 P2 to P5, beat 6 P6 P7 P8 with
+``tkeep`` 0x7, and ``tuser[13:0]`` = 27 on beat 0. A 25-octet frame with VLAN
+tag 81 00 00 64 in beat 3 keeps beat 3 and gets F1 C1 00 00 in beat 4.
+
+Latency. An egress is *idle* when it holds no beat, no frame of its mask waits,
+it is not in discard mode and its ``tready`` is high. For a good frame whose
+last beat is taken at edge k and whose mask includes an idle egress, the
+first beat is valid on that egress in cycle k + 6, k + 7 or k + 8, and so no
+later than k + 8. Which one depends on the phase of the buffer's read port,
+which alternates between the egresses cycle by cycle, and on where the frame
+starts in a buffer row, neither of which the ports show. The two egresses may
+therefore differ by a cycle.
+
+Discard mode
+------------
+
+A line transmitter that stops taking beats must not hold back the other line
+or the host. When ``STALL_CYCLES`` is not 0 and an egress has held a beat with
+its ``tready`` low in ``STALL_CYCLES`` consecutive cycles, it enters discard
+mode in the next cycle, and its ``STATUS.DISCARD_A`` or ``DISCARD_B`` bit reads
+1. In discard mode:
+
+* The held beat stays on the port, unchanged, until it is taken, as AXI4-Stream
+  requires.
+* If the held beat was not the last of its frame, the beat after it is a
+  closing beat: ``tdata`` 0, ``tkeep`` 0x1, ``tlast`` 1 and ``tuser`` 0x8000
+  (abort bit only). The rest of the cut frame is not sent.
+* The egress skips each frame of its mask that it reaches, and each one
+  counts in ``SKIPPED`` of that egress. The cut frame counts in ``SKIPPED``
+  too.
+* The egress leaves discard mode at edge x, the end of the first cycle after
+  the held beat (and the closing beat, if any) has been taken in which it is
+  between frames and its ``tready`` is high. The status bit reads 0 from
+  cycle x + 1.
+* A frame of its mask is skipped exactly when it commits at edge x or
+  earlier, that is when its last beat on ``s_gen`` is taken at edge x - 2 or
+  earlier. Frames that commit at edge x + 1 or later are sent normally. Let
+  edge c take the closing beat, or the held beat when it is the last of its
+  frame. Since x is at least c + 1, every frame that waited when discard mode
+  began, and every frame whose last beat on ``s_gen`` is taken at edge c - 1
+  or earlier, is skipped. ``SKIPPED`` can still count such frames up to 33
+  cycles after the status bit falls.
+
+A frame whose held beat is the last beat and is taken in discard mode counts in
+``SENT``. ``SENT`` counts frames whose last beat is taken without the abort
+bit, so each frame of an egress's mask counts in one of ``SENT`` and
+``SKIPPED``. The other egress is not affected, and the send buffer keeps
+draining. ``STALL_CYCLES`` = 0 disables discard mode, and an egress then waits
+for its ``tready`` for ever.
+
+Example. With ``STALL_CYCLES`` = 100, ``m_b_tready`` falls in the middle of a
+frame and stays low for 150 cycles. After 100 cycles ``STATUS.DISCARD_B`` is 1,
+and from then on frames for ``m_b`` are skipped while ``m_a`` keeps sending.
+When ``m_b_tready`` rises, the held beat is taken, then the closing beat, and
+the egress leaves discard mode at the next edge x if ``m_b_tready`` is still
+high. Every frame for ``m_b`` that ended on ``s_gen`` at edge x - 2 or earlier
+is skipped, and later ones go out on ``m_b`` again.
+
+Registers
+=========
+
+The APB3 slave has a 12-bit byte address and 32-bit data. ``paddr[1:0]`` is
+ignored, ``prdata`` is 0 outside a read, and reserved bits read 0 and ignore
+writes. A write takes effect at the edge that completes it, and a write that
+gets ``pslverr`` changes nothing. Accesses complete without wait states
+(``pready`` high) except reads of the recovery counter window and accepted
+writes of ``STREAM_CMD``, which wait for the engine (see Engine order and
+access bound). ``pready`` is low during those waits and high otherwise while
+the block is out of reset.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 14 18 8 14 46
+
+   * - address
+     - name
+     - access
+     - reset
+     - contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4D4D4601
+     - block identifier laid out as the receive block's, with 0x46 for this block and version 0.1
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0x00000017
+     - bit 0 ``RCV_EN``, bit 1 ``GEN_EN``, bit 2 ``STRIP``, bits 5:4 ``DEFAULT_PORTS`` (bit 4 A, bit 5 B)
+   * - 0x008
+     - ``CMD``
+     - WO
+     - 0
+     - writing 1 to bit 0 (``CNT_CLEAR``) clears the 20 port counters and the 16 ``GEN_SENT`` counts. Reads return 0
+   * - 0x00C
+     - ``TICK_CYCLES``
+     - RW
+     - 312,500
+     - bits 19:0, clock cycles per tick, 1 to 1,048,575 (reset 1 ms)
+   * - 0x010
+     - ``STALL_CYCLES``
+     - RW
+     - 31,250
+     - bits 19:0, stall cycles before discard mode, 0 disables (reset 100 us)
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - 0
+     - bit 0 ``DISCARD_A``, bit 1 ``DISCARD_B``
+   * - 0x018
+     - ``STREAM_CMD``
+     - WO
+     - 0
+     - bits 3:0 stream, bit 8 ``RESET``, bit 9 ``CLEAR``, exactly one of the two. Reads return 0
+   * - 0x020
+     - ``RCV_DA_HI``
+     - RW
+     - 0
+     - bits 15:0, DA octets 0 and 1, octet 0 in bits 15:8
+   * - 0x024
+     - ``RCV_DA_LO``
+     - RW
+     - 0
+     - DA octets 2 to 5, octet 2 in bits 31:24 and octet 5 in bits 7:0
+   * - 0x028
+     - ``RCV_VLAN``
+     - RW
+     - 0
+     - bits 11:0 VID, bit 12 VLAN tag present
+   * - 0x02C
+     - ``RCV_INSTALL``
+     - WO
+     - 0
+     - bits 3:0 entry, bit 8 valid. Installs the staged entry. Reads return 0
+   * - 0x030 to 0x03C
+     - ``GEN_DA_HI``, ``GEN_DA_LO``, ``GEN_VLAN``, ``GEN_INSTALL``
+     - RW, WO
+     - 0
+     - as the four registers above, for the generation table. ``GEN_VLAN`` adds the egress mask in bits 17:16 (bit 16 A, bit 17 B)
+   * - 0x080 + 4i
+     - port counter i
+     - RO
+     - 0
+     - see Counters, i = 0 to 19
+   * - 0x100 + 16i
+     - recovery entry i, ``DA_HI``
+     - RO
+     - 0
+     - the fields as last installed, laid out as ``RCV_DA_HI``, plus bits 25:24 the epoch and bit 31 valid, i = 0 to 15
+   * - 0x104 + 16i
+     - recovery entry i, ``DA_LO``
+     - RO
+     - 0
+     - as ``RCV_DA_LO``
+   * - 0x108 + 16i
+     - recovery entry i, ``VLAN``
+     - RO
+     - 0
+     - as ``RCV_VLAN``, with VID 0 when bit 12 is 0
+   * - 0x200 + 16i to 0x208 + 16i
+     - generation entry i
+     - RO
+     - 0
+     - as the recovery entries, and the ``VLAN`` word adds the mask in bits 17:16
+   * - 0x300 + 16i
+     - ``RCVY_CFG`` i
+     - RW
+     - 0x00000020
+     - bits 5:0 ``HIST_LEN`` (2 to 32), bit 8 ``TAKE_NO_SEQ``, for stream i
+   * - 0x304 + 16i
+     - ``RESET_TICKS`` i
+     - RW
+     - 2,000
+     - bits 15:0, reset time R of stream i in ticks
+   * - 0x308 + 16i
+     - ``GEN_SEQ`` i
+     - RO
+     - 0
+     - bits 15:0, the GenSeqNum that the next matched frame of generation stream i takes
+   * - 0x30C + 16i
+     - ``GEN_SENT`` i
+     - RO
+     - 0
+     - matched frames committed on generation stream i, 32 bits, wrapping
+   * - 0x400 + 32i + 4j
+     - recovery counter j of stream i
+     - RO, waits
+     - 0
+     - j = 0 to 6 as in Counters. j = 7 is the state, with TakeAny in bit 16 and RecovSeqNum in bits 15:0 (0x00010000 after reset)
+
+Words 0x10C + 16i and 0x20C + 16i, and addresses not in the table, are
+unmapped. A read of an unmapped address returns 0 without ``pslverr``.
+
+.. list-table:: Accesses that get ``pslverr``
+   :header-rows: 1
+   :widths: 45 55
+
+   * - access
+     - condition
+   * - write
+     - unmapped address, or any register marked RO
+   * - write ``RCVY_CFG``
+     - bits 5:0 outside 2 to 32
+   * - write ``TICK_CYCLES``
+     - bits 19:0 are 0
+   * - write ``STREAM_CMD``
+     - bits 8 and 9 both set or both clear
+
+Refused writes complete without wait states. Reads never get ``pslverr``, and
+writes to ``CMD``, ``STREAM_CMD`` and the two ``INSTALL`` registers are
+accepted whatever else they hold.
+
+Configuration changes. A write that completes at edge w is seen by each
+decision taken at edge w + 1 or later, and by none taken at edge w - 1 or
+earlier. A decision at edge w may see either value. The decisions and their
+instants are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - setting
+     - taken when
+   * - ``RCV_EN``, ``GEN_EN``
+     - the frame's first beat is taken
+   * - ``DEFAULT_PORTS``
+     - the frame commits, two edges after its last beat on ``s_gen``
+   * - ``STRIP``
+     - the egress prepares the frame. A write at edge w applies to the frames that start on ``m_rcv`` after the frame in progress at edge w and the one after it. With no passed frame in the buffers at edge w, it applies to all later frames
+   * - ``HIST_LEN``, ``TAKE_NO_SEQ``, ``RESET_TICKS``
+     - the frame event is applied. Frames that close at edge w + 1 or later see the new value, frames that closed earlier either value. A new R is used at the next reload and does not change a running count
+   * - ``TICK_CYCLES``
+     - restarts the prescaler (see Reset timer)
+   * - ``STALL_CYCLES``
+     - compared in every cycle with the current stall count. A value at or below a count already reached enters discard mode in the next cycle. Writing 0 stops further entries and does not end a discard mode already entered
+
+Counters
+--------
+
+Every counter is 32 bits, read-only, and wraps. Port counters and ``GEN_SENT``
+are cleared by ``CMD.CNT_CLEAR`` at the edge that completes the write. An event
+at the same edge counts after the clear, so the counter reads 1 for it. A port
+counter shows its event no later than 16 cycles after the edge that closes the
+frame concerned on ``s_a``, ``s_b`` or ``s_gen``, or takes its last beat on
+``m_a`` or ``m_b``, with no other frame event waiting on the receive side.
+
+.. list-table:: Port counters at 0x080 + 4i
+   :header-rows: 1
+   :widths: 6 10 22 62
+
+   * - i
+     - address
+     - name
+     - counts
+   * - 0
+     - 0x080
+     - ``A_FRAMES``
+     - frames whose last beat is taken on ``s_a``, whatever their outcome
+   * - 1
+     - 0x084
+     - ``A_BAD``
+     - ``s_a`` frames dropped for bad status
+   * - 2
+     - 0x088
+     - ``A_NO_ROOM``
+     - ``s_a`` frames dropped for lack of buffer room or of a descriptor
+   * - 3
+     - 0x08C
+     - ``A_OVERSIZE``
+     - ``s_a`` frames dropped for more than 2,000 octets
+   * - 4
+     - 0x090
+     - ``A_ENC_ERR``
+     - kept ``s_a`` frames of matched streams discarded for an encoding error (frerCpsSeqEncErroredPackets)
+   * - 5
+     - 0x094
+     - ``A_UNMATCHED``
+     - kept ``s_a`` frames passed as unmatched
+   * - 6 to 11
+     - 0x098 to 0x0AC
+     - ``B_FRAMES`` to ``B_UNMATCHED``
+     - the same for ``s_b``
+   * - 12
+     - 0x0B0
+     - ``GEN_FRAMES``
+     - frames whose last beat is taken on ``s_gen``, whatever their outcome
+   * - 13
+     - 0x0B4
+     - ``GEN_ABORT``
+     - ``s_gen`` frames dropped for the abort bit
+   * - 14
+     - 0x0B8
+     - ``GEN_LEN_ERR``
+     - ``s_gen`` frames dropped for a length error
+   * - 15
+     - 0x0BC
+     - ``GEN_UNMATCHED``
+     - good ``s_gen`` frames committed as unmatched
+   * - 16
+     - 0x0C0
+     - ``A_SENT``
+     - frames whose last beat is taken on ``m_a`` without the abort bit
+   * - 17
+     - 0x0C4
+     - ``A_SKIPPED``
+     - frames of ``m_a``'s mask skipped or cut in discard mode
+   * - 18
+     - 0x0C8
+     - ``B_SENT``
+     - as ``A_SENT``, for ``m_b``
+   * - 19
+     - 0x0CC
+     - ``B_SKIPPED``
+     - as ``A_SKIPPED``, for ``m_b``
+
+Recovery counters sit in each stream's record and are read through the engine
+at 0x400 + 32i + 4j. They are cleared by a CLEAR command or an install of the
+stream, never by ``CMD.CNT_CLEAR``.
+
+.. list-table:: Recovery counters of stream i
+   :header-rows: 1
+   :widths: 6 28 66
+
+   * - j
+     - name
+     - counts (802.1CB name)
+   * - 0
+     - ``PASSED``
+     - passed frames of the stream (frerCpsSeqRcvyPassedPackets)
+   * - 1
+     - ``DISCARDED``
+     - duplicates discarded (frerCpsSeqRcvyDiscardedPackets)
+   * - 2
+     - ``OUT_OF_ORDER``
+     - passed frames with delta other than 1 (frerCpsSeqRcvyOutOfOrderPackets)
+   * - 3
+     - ``ROGUE``
+     - frames outside the history window (frerCpsSeqRcvyRoguePackets)
+   * - 4
+     - ``LOST``
+     - clear history bits that left the window (frerCpsSeqRcvyLostPackets)
+   * - 5
+     - ``TAGLESS``
+     - untagged frames discarded (frerCpsSeqRcvyTaglessPackets)
+   * - 6
+     - ``RESETS``
+     - expiries that acted and RESET commands (frerCpsSeqRcvyResets)
+
+Reset
+=====
+
+``rst_n`` resets the whole block asynchronously and is released inside the
+block through a two-stage synchronizer. Let edge r be the first rising edge of
+``clk`` at which ``rst_n`` is sampled high. The logic leaves reset after edge
+r + 1. ``s_a_tready``, ``s_b_tready`` and ``s_gen_tready`` come from
+registers, so they rise in cycle r + 3 and the first beat on each is taken at
+edge r + 3. ``pready`` rises after edge r + 1, so the first APB access to
+complete is one whose access phase is sampled at edge r + 2. A master that
+starts its setup phase in the first cycle after reset (sampled at edge r + 2)
+completes at edge r + 3. The prescaler starts at edge r + 1, so the first tick
+is at edge r + 1 + ``TICK_CYCLES``.
+
+From the fall of ``rst_n`` up to edge r + 1, ``m_rcv_tvalid``, ``m_a_tvalid``,
+``m_b_tvalid``, their ``tlast``, ``pready`` and ``pslverr`` are low and
+``prdata`` is 0. The three ``tready`` outputs are low up to edge r + 2. A reset
+discards the frames in flight, the contents of all three buffers, the
+waiting events and decisions, discard mode, both tables (all entries invalid,
+epochs 0), the staging registers, the recovery records (TakeAny set, zero
+counters), the timers (disarmed) and the prescaler, the GenSeqNums, and the
+counters and registers, which return to their reset values. ``rst_n`` is also
+the reset of the peers of all six streams and of the APB master, so a peer drops
+a frame cut by the reset. An egress's frame cut by the reset is not closed by
+an abort beat.
+
+Where requests meet
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - case
+     - outcome
+   * - frames of one stream close on ``s_a`` and ``s_b`` at the same edge
+     - the ``s_a`` frame is applied first, so with equal sequence numbers the ``s_b`` copy is the duplicate
+   * - frames of different streams close on both ports at one edge
+     - both are applied, ``s_a`` first, and leave ``m_rcv`` in that order when passed. The ``s_a`` frame keeps the latency bound of an idle egress
+   * - an install of recovery entry i while a frame that hit it arrives on ``s_a`` or ``s_b``
+     - see Frames around an install of their entry. A frame made unmatched passes, is not stripped and counts in ``UNMATCHED``
+   * - an install of generation entry i while a frame that hit it arrives on ``s_gen``
+     - as above. A frame made unmatched is sent untagged on ``DEFAULT_PORTS`` and takes no number, so the new stream starts at 0
+   * - an install of entry i and a queued or pending expiry of stream i
+     - the install stops the timer, so the expiry does nothing and ``RESETS`` stays 0
+   * - an install of an entry with the same key as a lower entry
+     - the lower entry wins each lookup, so the new entry is not hit
+   * - a RESET or CLEAR command and frame events of that stream
+     - applied in engine order. Frames that close after the command completes see its result, frames closed before it either
+   * - a counter read and frame events of that stream
+     - as above for the value read
+   * - an expiry and a passing frame event of the same stream
+     - applied in engine order. If the frame goes first and reloads the timer, the expiry does nothing. If the expiry goes first, the frame meets TakeAny and passes. With no other event waiting, only a frame closed within 8 cycles of the tick that ran the count out may see either
+   * - an expiry and a discarded frame of the same stream
+     - the frame does not reload the timer, so the expiry acts in either order
+   * - a reload and a tick at the same edge
+     - the reload wins, RemainingTicks is R + 1
+   * - ``TICK_CYCLES`` written while the prescaler counts
+     - the count restarts from the write, the pending tick does not come, and each RemainingTicks keeps its value
+   * - ``HIST_LEN`` lowered with history bits set above the new length
+     - those bits are not consulted and are cleared at the stream's next record write. Raised again before any write, they are consulted again
+   * - ``RCVY_CFG`` or ``RESET_TICKS`` written while frames of the stream are in flight
+     - frames that close after the write use the new value, earlier ones either
+   * - ``STRIP`` written while frames wait for ``m_rcv``
+     - as in Configuration changes. A frame is stripped whole or not at all
+   * - ``DEFAULT_PORTS`` or ``GEN_EN`` written while a frame arrives on ``s_gen``
+     - ``GEN_EN`` as at the first beat, ``DEFAULT_PORTS`` as at the commit
+   * - ``RCV_EN`` cleared while a frame arrives, or with frames in the buffers
+     - the arriving frame and the buffered ones are handled as usual. Frames that start later are dropped at their first beat
+   * - ``GEN_EN`` cleared with frames committed
+     - the committed frames are sent. Frames that start later are dropped at their first beat
+   * - an unmatched ``s_gen`` frame while ``DEFAULT_PORTS`` is 0
+     - committed and counted in ``GEN_UNMATCHED``, then released without being sent
+   * - ``CMD.CNT_CLEAR`` and a counter event at the same edge
+     - the event counts after the clear
+   * - a CLEAR command and an increment of the same counter
+     - ordered by the engine. An increment applied before the clear is lost, one after it counts
+   * - an install and a ``GEN_SENT`` increment of that stream at the same edge
+     - as for the install and the frame concerned. A frame handled as the old stream counts before the install resets the count
+   * - two installs of one entry in a row
+     - each resets the stream, and the epoch advances by two
+   * - a RESET command while the stream's timer runs, or while it is TakeAny
+     - the stream resets and ``RESETS`` counts in both cases. The timer is disarmed, so a queued expiry does nothing
+   * - a recovery counter read during a stream's reset by the timer
+     - ordered by the engine. The read shows ``RESETS`` before or after the expiry
+   * - a read of a stream whose entry was installed and that has had no event since
+     - its counters read 0 and the state reads 0x00010000
+   * - ``STALL_CYCLES`` written while an egress stalls
+     - the new value applies to the count already reached
+   * - both egresses stalled
+     - both enter discard mode on their own counts. ``s_gen`` keeps taking frames once they are skipped
+   * - a frame whose mask excludes an egress in discard mode
+     - not counted by that egress
+   * - ``m_rcv_tready`` low for a long time
+     - the receive buffers fill and the ports drop frames for no room. No frame is cut on ``m_rcv``
+   * - a discarded frame behind a passed frame that waits for ``m_rcv``
+     - it is released only after the passed frame
+   * - a frame on ``s_gen`` while 32 frames are committed and held
+     - ``s_gen_tready`` is low until one is released. No frame is dropped
+   * - a frame of 14 or 15 octets on any port
+     - looked up without a VLAN tag. On ``s_a`` and ``s_b`` a matched one with 0xF1C1 at octets 12 and 13 is an encoding error
+   * - a frame closes at the edge of an install of its entry
+     - as in Frames around an install of their entry
