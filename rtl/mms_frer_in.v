@@ -449,8 +449,9 @@ module mms_frer_in (
   wire [FR_DESC_IDX_W-1:0] dec_slot = in_dec_ptr_q[FR_DESC_IDX_W-1:0];
   wire ev_issue = in_ev_valid_q && ev_ready;
 
-  // Queue pointers and per-descriptor flags. The close stage, the issue, a
-  // decision and a pop always address different slots.
+  // Queue pointers and per-descriptor flags. The close stage, the issue and a
+  // decision always address different slots. A pop can meet the decision of
+  // its own slot, and its clear must win.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_desc_ptr_q <= {FR_DESC_PTR_W{1'b0}};
@@ -545,6 +546,10 @@ module mms_frer_in (
 
   // Head register. It takes the next descriptor at a pop and a newly written
   // one when the queue was empty, and follows the decision of its slot.
+  // A decision for the head is also shown at once, which saves elim a cycle
+  // on an idle egress. An undecided head is always the next one decided, so
+  // no slot compare sits in that path.
+  wire dec_head_now = dec_valid && in_hd_valid_q && !in_hd_decided_q;
   wire hd_write_next = cs_write && (in_slot_s1 == hd_slot_next);
   wire [FR_DESC_PTR_W-1:0] desc_ptr_next = in_desc_ptr_q + {{(FR_DESC_PTR_W - 1) {1'b0}}, cs_write};
   wire [FR_DESC_PTR_W-1:0] hd_ptr_next = in_hd_ptr_q + {{(FR_DESC_PTR_W - 1) {1'b0}}, hd_pop};
@@ -591,9 +596,9 @@ module mms_frer_in (
   assign ev_valid = in_ev_valid_q;
   assign ev_data = in_ev_data_q;
   assign hd_valid = in_hd_valid_q;
-  assign hd_decided = in_hd_decided_q;
-  assign hd_pass = in_hd_pass_q;
-  assign hd_matched = in_hd_matched_q;
+  assign hd_decided = in_hd_decided_q || dec_head_now;
+  assign hd_pass = dec_head_now ? dec_pass : in_hd_pass_q;
+  assign hd_matched = dec_head_now ? dec_matched : in_hd_matched_q;
   assign hd_start = in_hd_desc_q[DESC_START_LSB+:FR_RX_BEAT_W];
   assign hd_len = in_hd_desc_q[DESC_LEN_LSB+:FR_LEN_W];
   assign hd_ts = in_hd_desc_q[DESC_TS_LSB+:FR_TS_W];

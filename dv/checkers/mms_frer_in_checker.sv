@@ -119,6 +119,11 @@ module mms_frer_in_checker (
   a_pop_decided :
   assert property (@(posedge clk) disable iff (!rst_n) hd_pop |-> hd_valid && hd_decided);
 
+  // The head shows its decision from the cycle the decision arrives
+  a_head_decided :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hd_valid |-> hd_decided == (decided != 6'd0 || dec_valid));
+
   a_valid_written :
   assert property (@(posedge clk) disable iff (!rst_n) hd_valid == (written != 6'd0));
 
