@@ -148,12 +148,14 @@ module mms_frer_elim (
   reg el_skid_last_q;
   reg [FR_HOST_TUSER_W-1:0] el_skid_user_q;
 
-  // Order queue, with its head port and a not-empty flag kept in registers
+  // Order queue, with its head port and a not-empty flag kept in registers.
+  // A pass decision that meets an empty queue is its front at once, so an
+  // idle egress starts the read in the decision's own cycle.
   wire [FR_ORDER_IDX_W:0] order_count = el_order_wr_q - el_order_rd_q;
   wire [FR_ORDER_IDX_W:0] order_rd_next = el_order_rd_q + ORDER_ONE;
-  wire order_any = el_order_any_q;
-  wire order_port = el_order_head_q;
   wire order_push = dec_valid && dec_pass;
+  wire order_any = el_order_any_q || order_push;
+  wire order_port = el_order_any_q ? el_order_head_q : dec_port;
 
   // Head of the port at the front
   wire hd_matched = order_port ? b_hd_matched : a_hd_matched;
@@ -207,6 +209,7 @@ module mms_frer_elim (
   wire b_done = (b_start && b_single) || (cont_done && el_port_q);
   wire rd_done = a_done || b_done;
   wire [FR_ORDER_IDX_W:0] order_left = order_count - {{FR_ORDER_IDX_W{1'b0}}, rd_done};
+  wire [FR_ORDER_IDX_W:0] order_next = order_left + {{FR_ORDER_IDX_W{1'b0}}, order_push};
 
   // Descriptor pops: the frame just read, and discarded heads at once
   wire a_release = a_hd_valid && a_hd_decided && !a_hd_pass;
@@ -236,7 +239,7 @@ module mms_frer_elim (
         el_order_rd_q <= order_rd_next;
       end
 
-      el_order_any_q <= order_push || (order_left != {(FR_ORDER_IDX_W + 1) {1'b0}});
+      el_order_any_q <= order_next != {(FR_ORDER_IDX_W + 1) {1'b0}};
 
       if (order_left == {(FR_ORDER_IDX_W + 1) {1'b0}}) begin
         el_order_head_q <= dec_port;
@@ -325,6 +328,13 @@ module mms_frer_elim (
 
   wire fq_any = el_fq_count_q != {(FQ_IDX_W + 1) {1'b0}};
   wire [BEAT_CNT_W-1:0] tag_beat = fi_vlan ? TAG_BEAT_VLAN : TAG_BEAT;
+
+  // Row read last cycle, landing now
+  wire [FR_ROW_W-1:0] row_data = el_rf_port_q ? b_rd_data : a_rd_data;
+  wire [FR_DATA_W-1:0] land_first = el_rf_lo_q ? row_data[FR_DATA_W-1:0] :
+      row_data[FR_ROW_W-1:FR_DATA_W];
+  wire [FR_DATA_W-1:0] land_second = row_data[FR_ROW_W-1:FR_DATA_W];
+
   wire out_first = el_out_first_q;
   wire out_is_last = out_first ? fi_single : el_out_last_q;
   wire out_at_tag = el_at_tag_q;
@@ -333,6 +343,18 @@ module mms_frer_elim (
   wire [BEAT_CNT_W-1:0] outs_left = out_first ? fi_outs : el_out_left_q;
   reg [1:0] out_pop;
   reg [1:0] out_need;
+
+  // The output stage sees the beat queue followed by the row landing now,
+  // so a frame that starts on an idle egress leaves a cycle earlier
+  wire bq_one = el_bq_count_q == 4'd1;
+  wire bq_two = el_bq_count_q == 4'd2;
+  wire bq_empty = el_bq_count_q == {BQ_CNT_W{1'b0}};
+  wire bq_has_two = !bq_empty && !bq_one;
+  wire bq_has_three = bq_has_two && !bq_two;
+  wire [FR_DATA_W-1:0] view0 = bq_empty ? land_first : el_bq_q[0];
+  wire [FR_DATA_W-1:0] view1 = bq_has_two ? el_bq_q[1] : bq_one ? land_first : land_second;
+  wire [15:0] view2_low = bq_has_three ? el_bq_q[2][15:0] : bq_two ? land_first[15:0] :
+      land_second[15:0];
   reg [FR_DATA_W-1:0] out_data;
   reg [FR_KEEP_W-1:0] out_keep;
 
@@ -355,11 +377,11 @@ module mms_frer_elim (
 
   always @(*) begin
     if (out_at_tag) begin
-      out_data = {el_bq_q[2][15:0], el_bq_q[1][31:16]};
+      out_data = {view2_low, view1[31:16]};
     end else if (out_after_tag) begin
-      out_data = {el_bq_q[1][15:0], el_bq_q[0][31:16]};
+      out_data = {view1[15:0], view0[31:16]};
     end else begin
-      out_data = el_bq_q[0];
+      out_data = view0;
     end
 
     if (!out_is_last) begin
@@ -374,10 +396,17 @@ module mms_frer_elim (
     end
   end
 
+  // Zero the lanes past the last beat's keep, where packed rows hold the
+  // next frame's octets
+  wire [FR_DATA_W-1:0] keep_mask = {
+    {8{out_keep[3]}}, {8{out_keep[2]}}, {8{out_keep[1]}}, {8{out_keep[0]}}
+  };
+  wire [FR_DATA_W-1:0] out_lanes = out_data & keep_mask;
+
   // m_rcv_tready only steers the output and skid registers, so the beat
   // queue's wide shift logic is timed from flops alone
   wire out_free = !el_skid_valid_q;
-  wire out_load = out_free && fq_any && (el_bq_count_q >= {2'b00, out_need});
+  wire out_load = out_free && fq_any && (bq_pending >= {2'b00, out_need});
   wire [FR_TUSER_LEN_W-1:0] out_user_len = out_first ?
       {{(FR_TUSER_LEN_W - FR_LEN_W) {1'b0}}, fi_len} : {FR_TUSER_LEN_W{1'b0}};
 
@@ -428,7 +457,7 @@ module mms_frer_elim (
         el_last_s3 <= el_skid_last_q;
         el_user_s3 <= el_skid_user_q;
       end else if (out_load) begin
-        el_data_s3 <= out_data;
+        el_data_s3 <= out_lanes;
         el_keep_s3 <= out_keep;
         el_last_s3 <= out_is_last;
         el_user_s3 <= out_user;
@@ -447,7 +476,7 @@ module mms_frer_elim (
       el_skid_valid_q <= 1'b0;
     end else if (out_load) begin
       el_skid_valid_q <= 1'b1;
-      el_skid_data_q  <= out_data;
+      el_skid_data_q  <= out_lanes;
       el_skid_keep_q  <= out_keep;
       el_skid_last_q  <= out_is_last;
       el_skid_user_q  <= out_user;
@@ -455,12 +484,12 @@ module mms_frer_elim (
   end
 
   // Beat queue. Entries move down by the beats the output stage took, and
-  // the beats of the row read last cycle join behind what is left.
-  wire [FR_ROW_W-1:0] row_data = el_rf_port_q ? b_rd_data : a_rd_data;
-  wire [FR_DATA_W-1:0] land_first = el_rf_lo_q ? row_data[FR_DATA_W-1:0] :
-      row_data[FR_ROW_W-1:FR_DATA_W];
-  wire [FR_DATA_W-1:0] land_second = row_data[FR_ROW_W-1:FR_DATA_W];
-  wire [1:0] bq_taken = out_load ? out_pop : 2'd0;
+  // the beats of the row read last cycle join behind what is left. Beats
+  // the output stage took beyond the queue come off the landing row.
+  wire [1:0] out_taken_beats = out_load ? out_pop : 2'd0;
+  wire pop_short = el_bq_count_q < {2'b00, out_taken_beats};
+  wire [1:0] bq_taken = pop_short ? el_bq_count_q[1:0] : out_taken_beats;
+  wire land_taken = pop_short && (out_taken_beats - el_bq_count_q[1:0] == 2'd1);
   wire [BQ_CNT_W-1:0] bq_kept = el_bq_count_q - {2'b00, bq_taken};
   wire [31:0] taken_count = {30'd0, bq_taken};
   wire [31:0] kept_count = {28'd0, bq_kept};
@@ -476,7 +505,7 @@ module mms_frer_elim (
       end
 
       if (slot == kept_count) begin
-        bq_next[slot] = land_first;
+        bq_next[slot] = land_taken ? land_second : land_first;
       end else if (slot == kept_count + 1) begin
         bq_next[slot] = land_second;
       end
@@ -493,7 +522,7 @@ module mms_frer_elim (
     if (!rst_n) begin
       el_bq_count_q <= {BQ_CNT_W{1'b0}};
     end else begin
-      el_bq_count_q <= bq_kept + {2'b00, rf_beats};
+      el_bq_count_q <= bq_pending - {2'b00, out_taken_beats};
     end
   end
 

@@ -6,6 +6,7 @@ module mms_frer_elim_checker (
     input logic        clk,
     input logic        rst_n,
     input logic        dec_valid,
+    input logic        dec_port,
     input logic        dec_pass,
     input logic        a_hd_valid,
     input logic        a_hd_decided,
@@ -123,24 +124,39 @@ module mms_frer_elim_checker (
     end
   end
 
-  // Cycle of each started frame's first row read, oldest first
-  longint unsigned cycle_count;
-  longint unsigned start_cycle [$];
+  // Cycle of each started frame's first row read, oldest first. A fixed
+  // array, because an element of a queue cannot be read in a property.
+  logic [63:0] cycle_count;
+  logic [63:0] start_cycle[FRAME_QUEUE_DEPTH];
+  int start_count;
+  int start_kept;
+
+  assign start_kept = start_count - int'(fq_pop && start_count != 0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cycle_count <= 0;
-      start_cycle.delete();
+      cycle_count <= '0;
+      start_count <= 0;
+      for (int i = 0; i < FRAME_QUEUE_DEPTH; i++) start_cycle[i] <= '0;
     end else begin
-      cycle_count <= cycle_count + 1;
-      if (fq_pop && start_cycle.size() != 0) void'(start_cycle.pop_front());
-      if (rd_start) start_cycle.push_back(cycle_count);
+      cycle_count <= cycle_count + 64'd1;
+      start_count <= start_kept + int'(rd_start);
+      for (int i = 0; i < FRAME_QUEUE_DEPTH; i++) begin
+        if (rd_start && i == start_kept) start_cycle[i] <= cycle_count;
+        else if (fq_pop && start_count != 0 && i + 1 < FRAME_QUEUE_DEPTH)
+          start_cycle[i] <= start_cycle[i+1];
+      end
     end
   end
 
   logic next_started_early;
-  assign next_started_early = el_fq_count_q != 3'd0 && start_cycle.size() != 0 &&
-      cycle_count >= start_cycle[0] + 2;
+  assign next_started_early = el_fq_count_q != 3'd0 && start_count != 0 &&
+      cycle_count >= start_cycle[0] + 64'd1;
+
+  // Lanes a last beat's keep leaves out
+  logic [31:0] unkept_lanes;
+  assign unkept_lanes = ~{{8{m_rcv_tkeep[3]}}, {8{m_rcv_tkeep[2]}}, {8{m_rcv_tkeep[1]}},
+      {8{m_rcv_tkeep[0]}}};
 
   // AXI4-Stream master
   a_valid_held :
@@ -168,12 +184,16 @@ module mms_frer_elim_checker (
   assert property (@(posedge clk) disable iff (!rst_n) m_rcv_tvalid && out_mid |->
       out_octets < out_len);
 
+  a_lanes_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rcv_tvalid |-> (m_rcv_tdata & unkept_lanes) == 32'd0);
+
   a_timestamp_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_rcv_tvalid && out_mid |-> m_rcv_tuser[79:16] == out_ts);
 
   // One beat per cycle inside a frame, and between frames once the next
-  // frame's first row was read two cycles before
+  // frame's first row was read in an earlier cycle
   a_no_gap_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_rcv_tvalid && m_rcv_tready && !m_rcv_tlast |=> m_rcv_tvalid);
@@ -191,7 +211,13 @@ module mms_frer_elim_checker (
       dec_valid && dec_pass |-> int'(order_count) < FR_ORDER_DEPTH);
 
   a_order_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> order_count != 7'd0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_issue |-> order_count != 7'd0 || (dec_valid && dec_pass));
+
+  // A read that starts on an empty queue serves the pass decision of its cycle
+  a_order_direct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_start && order_count == 7'd0 |-> dec_valid && dec_pass && order_port == dec_port);
 
   // Pops: only decided heads, the reader only passed ones and releases only
   // discarded ones
@@ -240,6 +266,9 @@ module mms_frer_elim_checker (
   a_frame_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(el_fq_count_q) <= FRAME_QUEUE_DEPTH);
 
+  a_start_stamps :
+  assert property (@(posedge clk) disable iff (!rst_n) start_count == int'(el_fq_count_q));
+
   c_order_deep :
   cover property (@(posedge clk) disable iff (!rst_n) int'(order_count) >= 32);
   c_both_released :
@@ -258,6 +287,7 @@ bind mms_frer_elim mms_frer_elim_checker u_elim_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .dec_valid    (dec_valid),
+    .dec_port     (dec_port),
     .dec_pass     (dec_pass),
     .a_hd_valid   (a_hd_valid),
     .a_hd_decided (a_hd_decided),
