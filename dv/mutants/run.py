@@ -10,6 +10,7 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
+MACRO_MODELS = ["dv/models/fakeregfile_128x64.v"]
 EQUIV_DIR = "dv/mutants/equiv"
 WORK = "build/mutants"
 MAX_WAIVED = 2
@@ -61,8 +62,11 @@ def make(tree, targets, log_path, limit=None):
 
 
 def elaborates(tree, options):
-    result = subprocess.run(["slang", "-f", "rtl/%s.f" % options.top, "--top", options.top, "-q"], cwd=tree,
-                            capture_output=True, text=True)
+    # Macro simulation models stand outside rtl/, so the block's file list names none of them
+    models = [argument for path in MACRO_MODELS if os.path.exists(os.path.join(tree, path))
+              for argument in ("-v", path)]
+    result = subprocess.run(["slang", "-f", "rtl/%s.f" % options.top] + models + ["--top", options.top, "-q"],
+                            cwd=tree, capture_output=True, text=True)
     return result.returncode == 0, " ".join((result.stdout + result.stderr).split())[:160]
 
 
