@@ -2710,7 +2710,7 @@ run out. The first beat of the frame is then valid on ``m_rcv`` no later than
 cycle k + 12. An ``s_b`` frame closing at edge k does not count against an
 ``s_a`` frame, which goes first, and commands, reads and expiries of other
 streams do not count either. When no command, read or expiry of any stream is
-waiting, the first beat is valid in cycle k + 10 exactly, or k + 11 for a frame
+waiting, the first beat is valid in cycle k + 8 exactly, or k + 9 for a frame
 of 14 to 16 octets, whose key is complete only with its last beat.
 
 Each command, read or expiry of the frame's own stream that the engine applies
