@@ -711,3 +711,529 @@ use the figures of the interface specification.
    * - MT7
      - link_up falls and rises while the partner holds a respond request, then the respond arrives before the first verify of the new verifying status
      - the status goes to succeeded
+
+Replication and elimination protocol models
+###########################################
+
+mms_frer has two protocols whose order and ownership rules are its main job.
+The recovery engine reads a stream's record in stage 1 and writes it in stage
+3, so a second event of the same stream must not see the record before the
+first one has written it. The frame buffers hand space between a writer, the
+recovery decisions, the release of discarded frames and one or two readers.
+Before mms_frer_rcvy and the buffer units were written we checked both as
+Murphi models with rumur. ``dv/murphi/mms_frer_rcvy_protocol.m`` holds the
+engine cycle by cycle, and ``dv/murphi/mms_frer_buffer_protocol.m`` holds the
+buffers as messages. ``make model`` checks both outside CI and ``make
+model-cex`` reproduces the counterexamples below.
+
+Recovery pipeline model
+=======================
+
+Engine
+------
+
+Each step of the model is one clock edge, in which the engine does what the
+interface specification gives under "Engine order and access bound":
+
+* Frame events enter a close-order queue. A frame can close on either port
+  between any two edges, and several can close between two edges in either
+  port order, so every backlog and every tie order is covered. A frame is
+  tagged with a sequence number, untagged, an encoding error, or without a
+  hit. It carries the epoch and stream of its lookup.
+* Software sends one event at a time (a RESET or CLEAR command or a counter
+  read), and a table install can come only while no engine access is in
+  progress, as on APB.
+* Issue follows the priority of the specification. A free-running 2-bit slot
+  counter gives every fourth cycle to the oldest waiting non-frame event
+  (command, read or expiry). If that event is interlocked, it keeps the first
+  place in the following cycles until it issues, and other events may issue
+  meanwhile. Expiries issue from the head of their queue.
+* The interlock holds an event of stream s while an earlier event of s is in
+  stage 1 or 2. Frames without a hit and encoding errors neither wait for it
+  nor hold it for others.
+* Stage 1 compares the event's epoch with the table and reads the record,
+  taking it as reset when the stream's stale flag is set. An install sets
+  the flag, and the next record write made under the current epoch clears
+  it. Stage 2
+  computes (an expiry checks here that its stream is still armed with 0
+  remaining). Stage 3 writes the record and the epoch it was read under, and
+  reloads the timer only if the table's epoch still equals the one stage 1
+  compared against. There is no bypass.
+* The timer of a stream is armed and loaded with R + 1 by a reloading pass in
+  stage 3, counts down at each tick while armed, and raises an expiry request
+  once at 0. The request is cleared when its expiry event leaves stage 3. A
+  tick may fall on any edge, which covers every prescaler phase and is faster
+  than any real prescaler. An install disarms the stream's timer at its edge
+  and wins over a reload in the same edge.
+
+The sizes are small: one or two streams, a sequence space of 4 or 8 with a
+history length of 2 or 3, up to three frame events and four installs in a
+run, R = 1 (a reload of 2 ticks), and the install epoch of two bits. Counters are bounded by the
+number of frames in the run. Counter reads are of ``PASSED`` and of the state
+word, because every counter takes the same path.
+
+Reference
+---------
+
+The model keeps a shadow record per stream and applies each event to it
+atomically, in issue order, with vector recovery as the interface
+specification gives it under "Decisions". Frame events, commands and reads
+are applied in the cycle they spend in stage 1, which is when the design
+compares their epoch with the table. Expiries are applied in the cycle they
+spend in stage 2, which is when the design checks the timer. An install is
+applied at its edge, after the events that compared their epoch before it.
+It resets the shadow record, stops the shadow timer, and cancels the timer
+effect of every event of that stream that had already made its table
+compare. The shadow timer counts ticks since the reloading pass wrote it.
+
+The design and the reference share the vector recovery procedure, so the
+model checks the pipeline and not the algorithm itself. The algorithm is
+left to the window checker below and to the testbench's reference model.
+
+What it checks
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - property
+     - how it is checked
+   * - decisions
+     - every frame event leaves stage 3 with the pass or discard and the matched flag of the reference, and every counter read returns the reference value
+   * - records and counters
+     - for every stream with no event in the pipeline, the record as stage 1 would read it (after the lazy install reset) equals the shadow record, every counter included
+   * - timers
+     - in every state each stream's armed bit equals the reference's, and its remaining count equals R + 1 less the ticks the reference counted
+   * - exactly once within the history
+     - a separate checker keeps, per stream, the sequence numbers passed since the last reset or TakeAny pass that lie within the history length of the highest one. A tagged frame that passes must not be among them, nor beyond or behind the history
+   * - every event gets its decision, in order
+     - decisions of each port come out in the order its frames closed, the head frame event of the close-order queue spends at most 3 cycles there without issuing, counted from the last non-frame event of its stream that went ahead of it, and an expiry request is always queued or in the pipeline
+   * - the non-frame bound
+     - the oldest waiting non-frame event issues within 6 cycles of becoming the oldest (at most 5 cycles without issuing), whatever frames do
+   * - deadlock
+     - the clock rule is always enabled, and the two wait bounds above hold in every state
+   * - reachability
+     - cover points for a frame held by the interlock, a sticky reserved slot, an expiry that finds the timer reloaded, a frame looked up before an install that passes unmatched, a reset by the timer, and a lost, a duplicate and an out-of-order frame
+
+Both wait bounds are exact at these sizes. ``frer_rcvy_wait_bound`` and
+``frer_rcvy_frame_bound`` lower each by one and find a counterexample. The
+model has at most three non-frame events waiting at once. That an event
+behind others waits at most 6 cycles for each of them, as with 16 expiries at
+once, follows from the bound of the oldest event by reasoning, not from a
+run.
+
+Buffer model
+============
+
+Receive side
+------------
+
+Each port writes its frames beat by beat into a ring buffer of
+``BUF_BEATS`` beats with packed frames. A beat that would overfill the buffer
+drops the frame, and so do bad status and a full descriptor queue at the last
+beat. A drop rewinds the write pointer to the frame's first beat and writes
+no descriptor. A kept frame gets a descriptor and an event in a close-order
+queue common to both ports. Decisions come back in event order, each pass or
+discard at the model's choice, and a pass appends the port to the order
+queue. In one of three start states port A or port B never passes a frame,
+which stands for a path whose copies always lose.
+
+A discarded frame at the head of either descriptor queue is released at any
+time, whatever the egress does. The egress takes the port at the order queue
+head, waits until that port's head frame is decided pass, latches its
+descriptor, reads its beats one by one, and pops the descriptor after the
+last read. A released or dropped beat holds no data in the model, so reading
+it is an error at once.
+
+Send side
+---------
+
+The host writes frames into the gen ring buffer and waits while it is full or
+no descriptor is free. A frame aborted at its last beat is dropped by the same
+rewind. A committed frame has an egress mask (none, A, B or both). Each reader
+walks the descriptors in order, skips frames outside its mask, and reads the
+beats of the others. The space of a frame returns once both readers are past
+it. An egress can die (tready low for good) or stall past the limit once per
+run (``STALLS``). Either enters discard mode, which cuts the frame being sent
+and skips every frame after it. A live egress leaves discard mode at a frame
+boundary.
+
+What it checks
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - property
+     - how it is checked
+   * - ownership
+     - a beat is never written over a beat that a kept frame still holds, and the held count always equals the lengths of the frames with descriptors
+   * - data
+     - every beat a reader reads is the beat of the frame and position it expects, and was not released or rewritten
+   * - order and once
+     - the host egress starts exactly the frame whose pass is next in the order queue, each frame leaves once, in decision order, and a dropped or discarded frame never reaches a reader. Each gen reader takes descriptors in commit order, never one that was released or rewritten, and sends each frame once
+   * - deadlock
+     - every state but the end has a successor, and from every state all frames can be sent or released and every queue can empty (liveness), which includes the start states where one port always loses and the states where one egress is dead
+   * - reachability
+     - cover points for a discarded frame released while the egress serves the other port, both receive buffers holding two frames, a drop for lack of room, the host waiting on a full gen buffer, a dead egress skipping a frame, and the last host frame sent on both ports
+
+Runs
+====
+
+Figures are from ``make model`` and ``make model-cex`` on an 8-thread machine
+that other jobs were loading at the time (load average 20 to 40). On the same
+machine with little load ``frer_rcvy_spec`` took 46 s. Each run that holds
+also reaches every cover point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 12 18
+
+   * - run
+     - constants changed
+     - states
+     - result
+   * - ``frer_rcvy_spec``
+     - none: one stream, sequence space 4, history 2, 3 frame events, 1 software event, 1 install
+     - 6,675,742
+     - holds, 144 s
+   * - ``frer_rcvy_streams2``
+     - 2 streams, 2 frame events, no install
+     - 974,600
+     - holds, 21 s
+   * - ``frer_rcvy_install2``
+     - 2 installs, no software event
+     - 1,025,232
+     - holds, 11 s
+   * - ``frer_rcvy_install4``
+     - 4 installs within the epoch limit, no software event
+     - 2,920,624
+     - holds, 79 s
+   * - ``frer_rcvy_seq8``
+     - sequence space 8, history 3, no software event
+     - 3,033,068
+     - holds, 92 s
+   * - ``frer_rcvy_other``
+     - 2 of the frame events may be untagged, encoding errors or without a hit, TakeNoSequence clear, no software event
+     - 1,329,079
+     - holds, 28 s
+   * - ``frer_rcvy_take_no_seq``
+     - as ``frer_rcvy_other`` with TakeNoSequence set
+     - 1,329,079
+     - holds, 17 s
+   * - ``frer_buf_rx``
+     - receive side: 2 frames per port, 2 descriptors, 3 beats of buffer, frames of 1 or 2 beats
+     - 138,018
+     - holds, 5 s
+   * - ``frer_buf_rx_desc1``
+     - as ``frer_buf_rx`` with 1 descriptor, so a full descriptor queue drops frames
+     - 106,151
+     - holds, 3 s
+   * - ``frer_buf_gen``
+     - send side: 3 host frames, 2 descriptors, 4 beats of buffer, 1 stall or death
+     - 1,310,613
+     - holds, 28 s
+   * - ``frer_buf_gen_stalls2``
+     - as ``frer_buf_gen`` with 2 stalls, one of them may be a death
+     - 3,053,709
+     - holds, 55 s
+   * - ``frer_rcvy_no_interlock``
+     - no interlock
+     - 86,619
+     - counterexample FR1
+   * - ``frer_rcvy_no_epoch_check``
+     - the event's epoch is not compared
+     - 21,964
+     - counterexample FR2
+   * - ``frer_rcvy_expiry_anytime``
+     - an expiry acts without checking its timer
+     - 933,845
+     - counterexample FR3
+   * - ``frer_rcvy_no_sticky``
+     - the reserved slot is lost when its event is interlocked
+     - 332,383
+     - counterexample FR4
+   * - ``frer_rcvy_reload_after_install``
+     - stage 3 reloads the timer whatever the table's epoch
+     - 22,513
+     - counterexample FR5
+   * - ``frer_rcvy_record_epoch``
+     - 4 installs within the epoch limit, the record's stored epoch without the stale flag
+     - 53,570
+     - counterexample FR6
+   * - ``frer_rcvy_epoch_limit``
+     - 4 installs past the epoch limit
+     - 465,326
+     - counterexample FR6
+   * - ``frer_rcvy_wait_bound``
+     - non-frame bound lowered to 4 cycles without issuing
+     - 574,063
+     - counterexample FR7
+   * - ``frer_rcvy_frame_bound``
+     - frame bound lowered to 2 cycles without issuing, 2 streams
+     - 149,014
+     - counterexample FR7
+   * - ``frer_buf_release_behind_head``
+     - a discarded frame behind the head may be released, 3 frames per port
+     - 50,945
+     - counterexample FB1
+   * - ``frer_buf_release_by_egress``
+     - discarded frames are released only while the egress serves their port
+     - 44,673
+     - counterexample FB2
+   * - ``frer_buf_pop_first``
+     - the egress pops the descriptor when it starts the frame
+     - 1,225
+     - counterexample FB3
+   * - ``frer_buf_gen_one_reader``
+     - gen space returns once either reader is past
+     - 2,324
+     - counterexample FB4
+   * - ``frer_buf_no_discard``
+     - no discard mode
+     - 119,309
+     - counterexample FB5
+
+The counterexample runs search on one thread, so each trace is a shortest one,
+and the state counts are those explored until the error. With the rules as
+the design has them every run holds. Under that load ``make model`` took
+16 min 39 s for all 19 runs and ``make model-cex`` 6 min 11 s for all 25,
+much of it compiling the generated C. The largest run, ``frer_rcvy_spec``,
+should take about three minutes on an idle two-core machine, which was not
+measured. Three larger runs were stopped
+unfinished and left out, to keep each run under five minutes on two cores:
+the pipeline with two streams, three frame events and a software event
+(stopped after 217 s on eight threads), a sequence space of 8 with history 3
+and a software event (223 s), and a send side with four host frames, still in
+its liveness check after 154 s.
+
+Replication and elimination counterexamples
+============================================
+
+Each of these runs removes one rule of the design and ends on the named
+assertion. ``frer_rcvy_epoch_limit`` instead goes past a limit that the
+interface specification states, and the two bound runs lower a bound.
+
+FR1. No interlock
+-----------------
+
+Two copies of sequence number 0 of one stream close back to back. Without the
+interlock the second issues one cycle after the first and reads the record
+before the first has written it. Both see TakeAny and both pass, where the
+second is a duplicate ("a decision differs from the reference"). In a copy
+of the model with the comparisons against the reference taken out, which is
+not a make target, the same change ends on the window checker ("a sequence
+number passes twice within the history"), so that checker fails on its own
+too.
+
+FR2. No epoch compare
+---------------------
+
+A frame of stream 0 closes, and its entry is installed at the edge that takes
+its event into stage 1. Without the epoch compare the frame is applied to the
+new stream, passes under TakeAny and starts its history with the old
+stream's sequence number ("matched differs from the reference").
+
+FR3. An expiry that does not check its timer again
+--------------------------------------------------
+
+A frame passes and arms the timer. The next frame of the stream is in the
+pipeline when two ticks run the count out, so the expiry is queued, and the
+frame then passes and reloads the timer in stage 3. If the expiry then acted
+without
+checking that the stream is still armed with 0 remaining, it would reset a
+stream that had just passed a frame, and a late copy of that frame would pass
+again ("a record differs from the reference").
+
+FR4. A reserved slot that is not sticky
+---------------------------------------
+
+A RESET command for stream 0 waits while frames of stream 0 issue every
+three cycles. At the slot the command is interlocked by the frame issued just
+before, and without the sticky priority it loses the slot. The next frame
+takes the cycle when the interlock ends, and the command waits past the bound
+("a non-frame event waits past the bound"). With enough frames it would wait
+for good.
+
+FR5. A reload after an install
+------------------------------
+
+A frame of stream 0 passes its table compare, and the entry is installed at
+the next edge while the frame is in stage 2. The install stops the timer, but
+if stage 3 reloaded it anyway the new stream's timer would run with no frame
+of its own and reset the stream after R + 1 ticks, so ``RESETS`` of a
+stream that never received a frame reads 1 ("a timer differs from the
+reference"). The design reloads only if the table's epoch in stage 3 still
+equals the one stage 1 compared against.
+
+FR6. Four installs bring an old record back
+-------------------------------------------
+
+A frame of stream 0 passes its table compare, and the entry is installed at
+each of the next four edges. The frame writes the record under the epoch it
+compared against, and after four installs the two-bit epoch has that value
+again. If the record were taken as reset only when its stored epoch differs
+from the table's, the new stream would start with the old history and
+counters ("a record differs from the reference", run
+``frer_rcvy_record_epoch``). The same happens when four installs follow with
+no frame at all. The design keeps a stale flag per stream instead, and
+``frer_rcvy_install4`` holds with four installs.
+
+A frame event that waits through four installs of its entry is a different
+matter. Its epoch compares equal again, and it is applied to the new stream
+("matched differs from the reference", run ``frer_rcvy_epoch_limit``). The
+interface specification states this limit under "Installs", and
+``frer_rcvy_install4`` keeps to it.
+
+FR7. The bounds are exact
+-------------------------
+
+``frer_rcvy_wait_bound`` and ``frer_rcvy_frame_bound`` lower the wait bounds
+by one and find traces in which the oldest non-frame event waits 6 cycles
+and a frame event 4 cycles.
+
+FB1. Release behind the head
+----------------------------
+
+Port A holds frames 0 and 1, one beat each, both discarded, and frame 2 is
+arriving. If frame 1 could be released before frame 0, its space count would
+return but the ring could not reuse the hole, and frame 2's beats would run
+into frame 0, which still holds its space ("a beat is written over a frame that still holds its
+space").
+
+FB2. Release only through the egress
+------------------------------------
+
+Port A's frame is discarded and nothing passes afterwards. If discarded heads
+were released only while the egress serves their port, nothing would ever
+release it, and the port's buffer stays held ("deadlock"). With a path whose
+copies always lose, that port would drop every frame.
+
+FB3. Pop before the reads
+-------------------------
+
+If the egress popped the descriptor when it started a frame, the space would
+return while the frame is still being read, and the writer could reuse it
+("the egress reads a beat whose space was released").
+
+FB4. Gen space returned after one reader
+----------------------------------------
+
+If the gen buffer returned a frame's space once either reader was past it,
+the slower reader would take a released descriptor or read rewritten beats
+("a reader takes a descriptor that was released").
+
+FB5. No discard mode
+--------------------
+
+A frame for egress A only is being sent when A dies. Without discard mode A
+never gets past it, the gen buffer and its descriptors fill, and the host and
+egress B stop for good ("deadlock").
+
+Decisions the replication and elimination models forced
+========================================================
+
+Writing the engine cycle by cycle forced these choices. The interface
+specification states those seen at the ports.
+
+* Stage 3 reloads the timer only if the stream's table epoch still equals
+  the one stage 1 compared against, and an install wins over a reload in the
+  same edge (FR5). The specification says so under "Installs".
+* An install sets a stale flag of the stream, stage 1 takes the record as
+  reset while it is set, and a record write made under the current epoch
+  clears it (FR6). The epoch stored with the record is not enough.
+* An expiry acts only if the stream is still armed with 0 remaining when it
+  is in stage 2 (FR3). A frame applied after the count ran out but before the
+  expiry is judged against the old history and reloads the timer, so the
+  expiry does nothing.
+* A stream's expiry request is raised once. It is cleared when its expiry
+  event leaves stage 3, so a stream never has two expiries queued or in the
+  pipeline.
+* An expiry that does not act writes nothing back.
+* Non-frame events are aged from the first cycle they wait: a command or read
+  from the cycle ``sw_valid`` is seen, an expiry from the cycle after its
+  request is registered. Two of them therefore never tie.
+* The head frame event can wait for the interlock and one reserved slot, 3
+  cycles, plus up to 3 cycles for every non-frame event of its stream that
+  goes ahead of it, because the model's bound restarts at each of them. The
+  latency bounds of the specification must count these.
+* On the buffers, the egress latches the descriptor when it starts a frame,
+  and releases and pops change only the head of a descriptor queue.
+
+What the replication and elimination models leave out
+=======================================================
+
+* The algorithm's correctness against IEEE 802.1CB-2017, 7.4.3.4 beyond the
+  window checker. Sequence spaces above 8, history lengths above 3, more than
+  two streams and three frame events in one run, and counters beyond small
+  values.
+* The prescaler and real tick spacing. Ticks may come on any edge, which is
+  faster than any real setting, so a few traces (a second expiry of a stream
+  within a few cycles) cannot happen in the design.
+* The APB timing of installs, which the model lets come on consecutive edges,
+  and the ``sw_done`` and ``sw_rdata`` handshake.
+* More than one install per run, except in ``frer_rcvy_install2`` and
+  ``frer_rcvy_install4``, and more than one software event per run.
+* Rows and the shared row of two beats, the synchronous read latency,
+  prefetching of the next frame, the gen read slots and the RAM behaviour of
+  a read and a write to one row in the same cycle. The buffer model moves one
+  beat per step and reads atomically.
+* Frame contents, the R-TAG, stripping and insertion, lengths beyond two
+  beats, more than two (receive) or three (send) frames in one run, and
+  receive and send side in one run (they share nothing).
+* The counters of the ports and of the egresses, and the abort beat that
+  closes a cut frame.
+
+Directed tests from the replication and elimination models
+==========================================================
+
+Each counterexample and each decision becomes a directed top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 62 30
+
+   * - test
+     - stimulus
+     - expected
+   * - MF1
+     - tagged frames of one stream with sequence number 0 on ``s_a`` and ``s_b`` whose last beats are taken at the same edge, and again with a backlog of other streams' events so that the two copies issue in consecutive cycles
+     - the first copy passes and the second is discarded, ``PASSED`` 1 and ``DISCARDED`` 1, one copy on ``m_rcv``
+   * - MF2
+     - a long tagged frame of stream s on ``s_a``, with ``RCV_INSTALL`` of entry s completing after its beat 3 and before its last beat, then a frame of the new stream
+     - the first frame passes unmatched (not stripped, ``A_UNMATCHED`` + 1) and the stream's counters stay 0, the second passes under TakeAny
+   * - MF3
+     - stream s passes sequence number 0, and the event of sequence number 1 is applied in the cycles where the (R + 1)-th tick after the first pass runs the count out, then a copy of 1 arrives on the other port
+     - 1 passes, ``RESETS`` stays 0, and the late copy is discarded as a duplicate
+   * - MF4
+     - frames of stream s on both ports so that an event of s issues every third cycle, with a ``STREAM_CMD`` RESET of s and then a counter read of s during them
+     - each access completes within the bound of "Engine order and access bound", and ``RESETS`` reads 1
+   * - MF5
+     - stream s passes frames, and ``RCV_INSTALL`` of entry s completes at every edge from the last beat of a passed frame to 12 edges after it, one test per edge, with no frame of s afterwards and a wait of three reset times
+     - ``RESETS`` of s reads 0 and its state reads TakeAny in every case
+   * - MF6
+     - stream s passes sequence number 7, entry s is installed four times with no frame of s between, the seven counters and the state are read, and sequence number 3 follows
+     - as "Installs" states, the counters read 0, the state reads TakeAny, and 3 passes with ``PASSED`` 1
+   * - MF7
+     - one-beat frames of other streams on both ports every cycle, frames of stream s, all 16 timers expiring at one tick, and counter reads
+     - every read within the stated bound and every frame decided
+   * - MF8
+     - the receive engine passes none of port A's first two frames while ``m_rcv_tready`` is low, so that buffer A wraps, then more frames on both ports
+     - every frame on ``m_rcv`` equals its input beat for beat
+   * - MF9
+     - every copy on ``s_a`` loses for 100 frames while ``s_b`` passes all of them, then ``s_b`` goes silent and ``s_a`` carries new sequence numbers
+     - port A never counts ``NO_ROOM``, and its frames pass once ``s_b`` is silent
+   * - MF10
+     - back-to-back passed frames on ``s_a`` with ``m_rcv_tready`` toggling and the buffer nearly full, so that new frames land in space just freed
+     - every frame on ``m_rcv`` intact
+   * - MF11
+     - ``s_gen`` frames for both egresses, ``m_b_tready`` low for less than ``STALL_CYCLES`` while ``m_a`` sends and the host sends until ``s_gen_tready`` falls
+     - ``m_b`` sends every frame intact and in order once its tready rises
+   * - MF12
+     - ``m_a_tready`` held low for good in the middle of a frame for A only, with ``STALL_CYCLES`` 64, while the host sends frames with every mask
+     - A enters discard mode and counts its frames skipped, B sends all of its frames, and ``s_gen`` does not stop for good
+   * - MF13
+     - stream s silent until its count runs out, and a tagged frame of s with the next sequence number closing in the cycle the count reaches 0
+     - the frame passes, and ``RESETS`` reads 0 or 1 (the frame is applied before or after the expiry) and never 2
