@@ -1,0 +1,299 @@
+// Edge cases of the send buffer and of stream identification
+`define FRTB_EDGES
+
+// Send buffer figures, in beats and cycles
+localparam int EDGES_GEN_BEATS = 2 * FR_GEN_ROWS;
+localparam int EDGES_READ_AHEAD = 12;
+localparam int EDGES_RELEASE_LATE = 4;
+
+// Write position of the send buffer: beats of kept frames since reset
+int edges_write_pos;
+
+// An s_gen frame of the given beats that no generation entry matches
+function automatic frtb_frame edges_gen_frame(int beats);
+  int length = 4 * beats - rnd_range(0, 3);
+  return new_frame({8'h06, 8'hED, 32'(frame_id)}, 0, 0, 0, 0, length);
+endfunction
+
+// One round of the full send buffer. The first frame has first_beats beats
+// and the frame after it starts on an odd beat, in the upper half of a row.
+// With m_a stopped the buffer fills to 1,024 beats. Where the egress has read
+// and released the whole first frame, the last beat written goes to the lower
+// half of the row that holds the second frame's first beat, and for one
+// length the egress has not read that beat yet. s_gen_tready is checked in
+// every cycle against the room that the release rules leave.
+task automatic edges_gen_round(int first_beats, output bit full_ok);
+  int beats[$];
+  int prefix[$];
+  longint out_last[$];
+  int taken = 0;
+  int closed = 0;
+  int left = 0;
+  int sent = 0;
+  int low_run = 0;
+  int ready_errors = 0;
+  int ready_checked = 0;
+  int frames_before;
+  int failed_before = failed;
+  bit holding = 1;
+  bit full_seen = 0;
+  longint start;
+  full_ok = 0;
+
+  // Filler, so that the second frame starts on an odd beat
+  if ((edges_write_pos + first_beats) % 2 == 0) begin
+    send_gen(edges_gen_frame(1));
+    wait_idle();
+    edges_write_pos = (edges_write_pos + 1) % EDGES_GEN_BEATS;
+  end
+
+  // m_a stopped, then more frames than the buffer holds
+  u_sink_a.hold_low = 1;
+  wait_cycles(2);
+  beats.push_back(first_beats);
+  for (int i = 0; i < 17; i++) beats.push_back(64);
+  foreach (beats[i]) send_gen(edges_gen_frame(beats[i]));
+  frames_before = a_frames_seen;
+  start = cycle;
+
+  while (sent < beats.size() && cycle - start < 20_000) begin
+    int free_min = 0;
+    int free_max = 0;
+    int frames_free = 0;
+    int want;
+    @(negedge clk);
+
+    // Beats released surely (4 cycles after the last m_a beat) and possibly
+    // (the egress reads up to 12 beats ahead of m_a), in frame order
+    for (int j = 0; j < closed; j++) begin
+      if (j < sent && out_last[j] + EDGES_RELEASE_LATE <= cycle) begin
+        free_min = prefix[j];
+        frames_free = j + 1;
+      end
+      if (prefix[j] <= left + EDGES_READ_AHEAD) free_max = prefix[j];
+    end
+    want = 2;
+    if (taken - free_min < EDGES_GEN_BEATS && closed - frames_free < FR_DESC_DEPTH) want = 1;
+    else if (taken - free_max >= EDGES_GEN_BEATS) want = 0;
+    if (want != 2) ready_checked++;
+    if (want != 2 && s_gen_tready !== want[0]) begin
+      ready_errors++;
+      check(0, $sformatf(
+            "%0d beats: s_gen_tready is %b in cycle %0d with %0d to %0d beats held, expected %0d",
+            first_beats,
+            s_gen_tready,
+            cycle + 1,
+            taken - free_max,
+            taken - free_min,
+            want
+            ));
+    end
+
+    // Beats taken at the coming edge
+    if (s_gen_tvalid === 1'b1 && s_gen_tready === 1'b1) begin
+      taken++;
+      if (s_gen_tlast === 1'b1) begin
+        closed++;
+        prefix.push_back(taken);
+      end
+    end
+    if (m_a_tvalid === 1'b1 && m_a_tready === 1'b1) begin
+      left++;
+      if (m_a_tlast === 1'b1) begin
+        out_last.push_back(cycle + 1);
+        sent++;
+      end
+    end
+
+    // Full: tready low for 300 cycles with a beat waiting
+    if (holding) begin
+      if (s_gen_tready !== 1'b1 && s_gen_tvalid === 1'b1) low_run++;
+      else low_run = 0;
+      if (low_run == 300 || cycle - start > 6_000) begin
+        int early = -1;
+        for (int j = -1; j < closed; j++) begin
+          int freed = j < 0 ? 0 : prefix[j];
+          if (taken - freed == EDGES_GEN_BEATS && freed <= left + EDGES_READ_AHEAD) early = j + 1;
+        end
+        full_seen = low_run == 300 && early >= 0 && closed - early < FR_DESC_DEPTH;
+        check(full_seen, $sformatf(
+              "%0d beats: s_gen_tready low for good with %0d beats taken, %0d frames closed and %0d beats out on m_a, which is not 1,024 beats held (low for %0d cycles)",
+              first_beats,
+              taken,
+              closed,
+              left,
+              low_run
+              ));
+        $display(
+            "%0d edges: first frame of %0d beats, buffer full after %0d beats taken, %0d frames released before m_a moved",
+            cycle, first_beats, taken, early);
+        holding = 0;
+        u_sink_a.hold_low = 0;
+      end
+    end
+  end
+  u_sink_a.hold_low = 0;
+  check(
+      sent == beats.size(), $sformatf(
+      "%0d beats: %0d of %0d frames left m_a within 20,000 cycles", first_beats, sent, beats.size()
+      ));
+  wait_idle();
+  check(a_frames_seen - frames_before == beats.size(), $sformatf(
+        "%0d beats: m_a carried %0d frames, expected %0d",
+        first_beats,
+        a_frames_seen - frames_before,
+        beats.size()
+        ));
+  $display("%0d edges: s_gen_tready decided by the buffer rules in %0d cycles, %0d wrong", cycle,
+           ready_checked, ready_errors);
+  foreach (beats[i]) edges_write_pos = (edges_write_pos + beats[i]) % EDGES_GEN_BEATS;
+  full_ok = full_seen && failed == failed_before;
+endtask
+
+task automatic edges_gen_full();
+  int rounds_ok = 0;
+  bit round_ok;
+  reg_write(FR_REG_TICK_CYCLES, QUIET_TICK);
+  reg_write(FR_REG_STALL_CYCLES, 0);
+  set_ctrl(1, 1, 1, 2'b01);
+  edges_write_pos = 0;
+  for (int first_beats = 1; first_beats <= 16; first_beats++) begin
+    edges_gen_round(first_beats, round_ok);
+    if (round_ok) rounds_ok++;
+  end
+  figure("send buffer full with the oldest beat in an upper half", $sformatf(
+         "%0d of 16 first-frame lengths", rounds_ok), "16", rounds_ok == 16);
+endtask
+
+// Frames under 14 octets have no key. Entry 15 is installed three times, so
+// that its epoch is 3 and a lookup result of all ones would pass as a hit.
+// Entries 0 and 1 hold the DA of the short frames and a DA of zeros.
+
+// Every frame of a batch is out well within this many cycles
+localparam int EDGES_SHORT_DRAIN = 20_000;
+
+// A receive frame whose first octets are the given DA
+function automatic frtb_frame edges_short_frame(int length, bit [47:0] da);
+  frtb_frame f = new_raw(length);
+  for (int i = 0; i < 6 && i < length; i++) f.data[i] = da[47-8*i-:8];
+  if (length == 13) f.data[12] = chance(50) ? 8'hF1 : 8'h81;
+  f.status = 8'(rnd()) | 8'h01;
+  return f;
+endfunction
+
+// Every word of a record: counters 0 apart from TAGLESS, and TakeAny set
+task automatic edges_check_record(int s, int tagless, string what);
+  bit [31:0] value;
+  for (int j = 0; j <= FR_RC_STATE; j++) begin
+    bit [31:0] want = j == FR_RC_STATE ? 32'h0001_0000 : j == FR_RC_TAGLESS ? 32'(tagless) : 0;
+    read_rcvy(s, j, value);
+    check(value === want, $sformatf(
+          "%s: stream %0d recovery word %0d reads 0x%08x, expected 0x%08x", what, s, j, value, want
+          ));
+  end
+endtask
+
+task automatic edges_check_port(int index, int want, string what);
+  bit [31:0] value;
+  reg_read(FR_REG_CNT_BASE + 12'(4 * index), value);
+  check(value === want, $sformatf(
+        "%s: port counter %0d reads %0d, expected %0d", what, index, value, want));
+endtask
+
+task automatic edges_short_unmatched();
+  bit [47:0] da_short = {8'h02, 8'h5E, 8'h10, 8'h0E, 8'hD6, 8'h01};
+  bit [47:0] da_zero = 48'h0;
+  bit [47:0] da_other = {8'h02, 8'h5E, 8'h10, 8'h0E, 8'hD6, 8'h0F};
+  int good[2] = '{0, 0};
+  int bad[2] = '{0, 0};
+  int boundary = 0;
+  bit [31:0] value;
+  reg_write(FR_REG_TICK_CYCLES, QUIET_TICK);
+
+  // Tables
+  repeat (3) install_rcv(15, da_other, 0, 0);
+  install_rcv(0, da_short, 0, 0);
+  install_rcv(1, da_zero, 0, 0);
+  reg_read(FR_REG_RCV_TABLE + 12'(16 * 15), value);
+  check(value[FR_TABLE_VALID] === 1'b1 && value[FR_TABLE_EPOCH_LSB+:FR_EPOCH_W] === 2'd3, $sformatf(
+        "recovery entry 15 reads 0x%08x after three installs, valid with epoch 3", value));
+  edges_check_record(0, 0, "after the installs");
+  edges_check_record(1, 0, "after the installs");
+  edges_check_record(15, 0, "after the installs");
+
+  // 1 to 13 octets on each port, with either DA, and a few with bad status
+  for (int length = 1; length <= 13; length++)
+    for (int port = 0; port < 2; port++) begin
+      frtb_frame f = edges_short_frame(length, da_short);
+      frtb_frame z = edges_short_frame(length, da_zero);
+      if (port) begin
+        send_b(f);
+        send_b(z);
+      end else begin
+        send_a(f);
+        send_a(z);
+      end
+      good[port] += 2;
+      if (length % 4 == 1) begin
+        frtb_frame b = edges_short_frame(length, da_short);
+        b.status = 8'(rnd()) & 8'hFE;
+        if (port) send_b(b);
+        else send_a(b);
+        bad[port]++;
+      end
+    end
+  wait_idle(200, EDGES_SHORT_DRAIN);
+  edges_check_port(FR_CNT_A_UNMATCHED, good[0], "short frames");
+  edges_check_port(FR_CNT_B_UNMATCHED, good[1], "short frames");
+  edges_check_port(FR_CNT_A_BAD, bad[0], "short frames");
+  edges_check_port(FR_CNT_B_BAD, bad[1], "short frames");
+  edges_check_port(FR_CNT_A_ENC_ERR, 0, "short frames");
+  edges_check_port(FR_CNT_B_ENC_ERR, 0, "short frames");
+  check(rcv_frames_seen == good[0] + good[1], $sformatf(
+        "m_rcv carried %0d short frames, expected %0d", rcv_frames_seen, good[0] + good[1]));
+  edges_check_record(0, 0, "after the short frames");
+  edges_check_record(1, 0, "after the short frames");
+  edges_check_record(15, 0, "after the short frames");
+
+  // 14 and 15 octets are looked up, have no VLAN tag and are untagged frames
+  // of stream 0, discarded with TakeNoSequence clear. Two of them carry
+  // 0x8100 at octets 12 and 13, which is no VLAN tag below 16 octets.
+  for (int length = 14; length <= 15; length++)
+    for (int port = 0; port < 2; port++) begin
+      frtb_frame f = new_frame(da_short, 0, 0, 0, 0, length);
+      if (port) send_b(f);
+      else send_a(f);
+      boundary++;
+    end
+  begin
+    frtb_frame f = new_frame(da_short, 0, 0, 0, 0, 15);
+    frtb_frame g = new_frame(da_short, 0, 0, 0, 0, 14);
+    f.data[12] = 8'h81;
+    f.data[13] = 8'h00;
+    g.data[12] = 8'h81;
+    g.data[13] = 8'h00;
+    send_a(f);
+    send_b(g);
+    boundary += 2;
+  end
+  wait_idle(200, EDGES_SHORT_DRAIN);
+  check(rcv_frames_seen == good[0] + good[1], $sformatf(
+        "m_rcv carried %0d frames after the 14- and 15-octet ones, expected %0d",
+        rcv_frames_seen,
+        good[0] + good[1]
+        ));
+  edges_check_port(FR_CNT_A_UNMATCHED, good[0], "14 and 15 octets");
+  edges_check_port(FR_CNT_B_UNMATCHED, good[1], "14 and 15 octets");
+  edges_check_record(0, boundary, "after the 14- and 15-octet frames");
+  edges_check_record(1, 0, "after the 14- and 15-octet frames");
+  edges_check_record(15, 0, "after the 14- and 15-octet frames");
+endtask
+
+task automatic run_edges(input string name, output bit found);
+  found = 1;
+  case (name)
+    "gen_full": edges_gen_full();
+    "short_unmatched": edges_short_unmatched();
+    default: found = 0;
+  endcase
+endtask
