@@ -2757,7 +2757,8 @@ installed up to edge e + 1 since its lookup (see Installs).
 
 * A matched frame takes stream s's GenSeqNum, which then advances by one modulo
   65,536, and is sent tagged with that number on the ports of the entry's
-  egress mask. ``GEN_SENT`` of stream s counts it.
+  egress mask. ``GEN_SENT`` of stream s counts it at edge e + 4, two edges
+  after the commit (this is the edge that the counter clear rule refers to).
 * An unmatched frame is sent untagged on the ports of ``CTRL.DEFAULT_PORTS``
   as it stands after edge e + 1, and counts in ``GEN_UNMATCHED``.
 
