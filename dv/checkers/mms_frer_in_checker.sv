@@ -140,6 +140,12 @@ module mms_frer_in_checker (
       ev_data
   ));
 
+  // The event carries a sequence number only for a tagged frame without an
+  // encoding error, so events of one frame class compare equal
+  a_event_seq_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_valid && !(ev_data[17] && !ev_data[16]) |-> ev_data[15:0] == 16'h0000);
+
   a_decision_issued :
   assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> decided < issued);
 
