@@ -9,6 +9,7 @@ MUTANT_JOBS ?= 4
 # Units whose rows run in `make mutants`, from each block's table
 MUTANT_UNITS ?= mms_rxin mms_smd mms_crc mms_asm mms_exp mms_obuf mms_regs
 MUTANT_TX_UNITS ?= mms_txq mms_verify mms_gcl mms_merge mms_txcrc mms_txenc mms_txregs
+MUTANT_FRER_UNITS ?= mms_frer_id mms_frer_rcvy mms_frer_in mms_frer_elim mms_frer_gen mms_frer_rep mms_frer_regs
 
 TEST_PREREQS += $(MUTANT_DPI)
 CLEAN_DIRS += $(MUTANT_BUILD)
@@ -29,4 +30,6 @@ mutants:
 	python3 $(MUTANT_DIR)/run.py --jobs $(MUTANT_JOBS) --units "$(MUTANT_UNITS)" || status=1; \
 	$(if $(strip $(MUTANT_TX_UNITS)),python3 $(MUTANT_DIR)/run.py --jobs $(MUTANT_JOBS) --units "$(MUTANT_TX_UNITS)" \
 	  --table $(MUTANT_DIR)/mutants_tx.tsv --top mms_tx || status=1;) \
+	$(if $(strip $(MUTANT_FRER_UNITS)),python3 $(MUTANT_DIR)/run.py --jobs $(MUTANT_JOBS) --units "$(MUTANT_FRER_UNITS)" \
+	  --table $(MUTANT_DIR)/mutants_frer.tsv --top mms_frer || status=1;) \
 	exit $$status
