@@ -851,3 +851,589 @@ layout.
    * - verify wait to the status
      - the counter runs on its own run flag and the expiry test skips its lowest bit
      - 157.3 ps or more
+
+Halloysite-MMS frame replication and elimination block: design notes
+####################################################################
+
+mms_frer keeps every frame in a buffer until it is complete, so that nothing
+is decided on a frame whose status is still unknown. On the receive side two
+copies of mms_frer_in store the frames of the two line ports, and each kept
+frame becomes one event for the recovery engine, mms_frer_rcvy. The engine
+answers pass or discard, and mms_frer_elim sends the passed frames to the host
+in decision order. On the send side mms_frer_gen stores the host's frames and
+numbers them, and two copies of mms_frer_rep read the same buffer and send a
+tagged copy on each line port. mms_frer_id holds both stream tables, and
+mms_frer_regs is the APB slave. What is seen at the ports and registers is
+specified in the interface specification, frame replication and elimination
+part.
+
+.. code-block:: text
+
+    s_a --> mms_frer_in (A) ---buffer A (8 macros)---+
+               |      ^                              +--> mms_frer_elim --> m_rcv
+    s_b --> mms_frer_in (B) ---buffer B (8 macros)---+          ^
+               |      ^                                         | pass decisions
+               |      | lookups A, B                            |
+               |      +-------- mms_frer_id                     |
+               |                (recovery table,                |
+               |                 generation table)              |
+               |  events                                        |
+               +---------------> mms_frer_rcvy -----------------+
+                                 issue, stages 1 to 3, timers
+                                     ^  decisions also back to each mms_frer_in
+                                     |  counter reads and stream commands
+    APB3 <--> mms_frer_regs ---------+  control, staging and installs, settings, counters
+
+    s_gen --> mms_frer_gen ---gen buffer (4 macros)---+--> mms_frer_rep (A) --> m_a
+              lookup G, commit, 32 descriptors        +--> mms_frer_rep (B) --> m_b
+                                           read slots A, B in turn
+
+.. list-table:: Units
+   :header-rows: 1
+   :widths: 20 80
+
+   * - unit
+     - job
+   * - mms_frer_in (two)
+     - receive buffer of 1,024 rows, key and R-TAG parse, lookup request, the drop rules, 32 descriptors, events in close order, decisions, the head descriptor and the buffer read port for mms_frer_elim
+   * - mms_frer_id
+     - recovery and generation tables of 16 entries each with their 2-bit epochs, three lookup ports and the installs
+   * - mms_frer_rcvy
+     - the 16 recovery records and the three-stage pipeline, with mms_frer_rcvy_issue (close-order queue, waiting list, reserved slot, interlock) and mms_frer_rcvy_timer (prescaler, RemainingTicks and armed bits)
+   * - mms_frer_elim
+     - order queue of passed frames, release of discarded heads, the row reader, beat and frame queues, R-TAG strip and the ``m_rcv`` output register
+   * - mms_frer_gen
+     - gen buffer of 512 rows, length checks, lookup, commit with the sequence number and mask, 32 descriptors, ``s_gen_tready`` and the read slots
+   * - mms_frer_rep (two)
+     - descriptor prefetch, row fetch in its own read slots, R-TAG insertion, discard mode and the output register
+   * - mms_frer_regs
+     - registers, refusals, table staging and install strobes, engine accesses and the port and sent counters
+
+Receive frames
+==============
+
+Every beat on ``s_a`` is written into buffer A at the edge that takes it.
+A row holds two beats, and frames are packed one after another, so frame
+k + 1 starts in the half row after frame k's last beat. Writes are masked by
+half row, which needs no read-modify-write. ``s_a_tready`` is a register that
+stays high out of reset.
+
+While the first beats pass, mms_frer_in keeps DA, the VLAN tag and the words
+where the R-TAG can sit. The lookup request goes to mms_frer_id in the cycle
+after beat 3 (octets 12 to 15) is taken, and the answer (hit, stream, epoch)
+is registered one cycle later. A frame under 14 octets is never looked up
+and is unmatched.
+
+The edge that takes the last beat decides whether the frame is kept. Oversize
+wins over bad status, which wins over no room, and a full descriptor queue
+counts as no room. A dropped frame rewinds the write pointer to its first
+beat and writes no descriptor, so only frames that may leave hold space, and
+space returns strictly in order from the head of the descriptor queue. The
+cycle after the last beat is the close stage. It writes the descriptor
+(start beat, length, timestamp, tagged, VLAN) and the event, and pulses
+``ev_push``. A lookup answer that arrives after the close stage completes the
+event one cycle later.
+
+The event register holds the oldest complete event that has not issued, and
+``ev_valid`` rises in the cycle after the close stage. The engine takes the
+event at the edge where it raises ``ev_ready``. Its decision comes back four
+cycles later and marks the descriptor it belongs to, because decisions of a
+port return in the order of its events. The head register shows the oldest
+descriptor with its decided, pass and matched flags. A decision for the head
+is also shown in its own cycle, which saves mms_frer_elim a cycle on an idle
+egress. An undecided head is always the next one decided, so no slot compare
+sits in that path.
+
+mms_frer_elim appends the port of every pass decision to a 64-entry order
+queue. A pass that meets an empty queue is its front at once. The reader
+waits until the head descriptor of the port at the front is decided pass, reads its rows one per cycle into an 8-beat queue and pops
+the descriptor with the frame's last row read. It starts a frame only while
+the beat queue has room for it and at most four frames are in flight, and it
+reads at most one row per cycle over both ports. A discarded head of either
+port is popped in the cycle it is seen, whoever the reader serves. The output
+stage sees the beat queue followed by the row landing in that cycle, so the
+first beat of a frame on an idle egress is taken straight from the landing
+row. It skips the R-TAG of a stripped frame and builds each later beat from
+two octets of two queue entries. STRIP, the output length and the beat counts
+are fixed when the frame's first row read is issued. The lanes past the keep
+of a last beat are zeroed, because a packed row holds the next frame's octets
+there. ``m_rcv_tready`` steers only the output and skid registers.
+
+.. list-table:: A receive frame alone, egress idle, last beat taken at edge t
+   :header-rows: 1
+   :widths: 16 84
+
+   * - cycle
+     - step
+   * - t + 1
+     - close stage, descriptor and event written, ``ev_push``
+   * - t + 2
+     - ``ev_valid``, the event issues at edge t + 2
+   * - t + 3 to t + 5
+     - pipeline stages 1 to 3, record and timer written at edge t + 5
+   * - t + 6
+     - ``dec_valid``, the head shows the pass, and the first row read is issued
+   * - t + 7
+     - the row lands and its first beat goes into the output register at edge t + 7
+   * - t + 8
+     - first beat valid on ``m_rcv``
+
+A frame of 14 to 16 octets completes its key with the last beat, so its event
+is a cycle later and its first beat is valid in cycle t + 9. Every cycle the
+event waits to issue adds one. The interface specification gives the bound.
+
+Recovery engine
+===============
+
+One event issues per cycle into three stages. An event issued at edge e is
+in stage 1 in cycle e + 1, and its decision or software answer is a register
+valid in cycle e + 4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - stage
+     - work
+   * - issue
+     - the choice below, with the close-order queue of port bits (64 entries, A pushed before B at one edge)
+   * - 1
+     - reads the record, the settings and the table epoch of the stream, compares the event's epoch, and forms seq - RecovSeqNum with its window compares against the history length
+   * - 2
+     - shifts the history, counts the unset bits that leave the window, chooses the outcome (an expiry checks that its stream is still armed with 0 remaining) and copies the seven counters into registers
+   * - 3
+     - adds the counters and writes the record at edge e + 3, reloads or disarms the timer, and registers the decision
+
+The issue order in a cycle is:
+
+#. In every fourth cycle (a free-running 2-bit counter at 3) the oldest
+   waiting non-frame event. If it is interlocked then, it keeps first place
+   in every later cycle until it issues, and the other events issue below it
+   meanwhile.
+#. The frame event of the port at the head of the close-order queue.
+#. A stream command (RESET or CLEAR).
+#. The oldest waiting expiry.
+#. The counter read.
+
+Below the reserved slot an interlocked candidate is passed over, and the next
+one in the list may issue.
+
+An event of stream s does not issue while an earlier event of s is in stage
+1 or 2, so every stage-1 read sees all earlier writes and there is no bypass.
+A second event of a stream therefore issues three edges after the first at
+the earliest.
+Frames without a hit and encoding errors carry no stream and never wait for
+the interlock. Non-frame events are aged by an age matrix from the cycle they
+start waiting, which is the cycle after they appear. An APB event is taken
+into registers first, so the issue choice never starts from the register
+slave's pins. Expiries that start waiting together are ordered by stream
+index, and the APB event comes after them.
+
+Host frames
+===========
+
+mms_frer_gen checks every beat against the length on ``tuser`` as the
+transmit block does. The octets due come from ``tuser`` on a first beat and
+from a register after it. The beat is written into the gen buffer one edge
+after it is taken, packed as on the receive side. The key is taken from
+beat 3 and looked up on the generation port of mms_frer_id.
+
+Drops are decided at the edge of the last beat (abort, then length error,
+which includes over 2,000 octets and over 1,994 on a matched stream), and a
+dropped frame rewinds the write pointer. A kept frame is committed two edges
+after its last beat, because a frame of 14 or 15 octets asks for its lookup in
+the cycle after its last beat. The commit writes the descriptor (start beat,
+length, sequence number, tag, VLAN, mask) and advances ``desc_tail``. A
+matched frame takes GenSeqNum of its stream and its mask from the entry,
+and an unmatched one takes ``DEFAULT_PORTS`` and no tag. GenSeqNum increments
+one edge after the commit, which keeps the lookup answer off its carry chain.
+
+``s_gen_tready`` is a register. It falls when the buffer has no room for
+another beat or 32 descriptors are in use, counting the descriptors of up to
+two frames whose last beat was taken but that are not committed yet. The next
+value is selected among full flags computed beside the beat checks. A frame's
+space returns from the queue head once both egresses' descriptor pointers are
+past it.
+
+Each mms_frer_rep walks the descriptor queue with its own pointer, one
+descriptor per cycle, and keeps the next two frames of its mask. The buffer's
+one read port belongs to A and B in turn, cycle by cycle, by a free-running
+toggle (``rd_slot``). Each read returns a row of two beats, so every egress
+can send one beat per cycle. A frame that ends in the low half
+of a row shares the row with the next frame, and the egress takes that next
+frame's first beat from it. A frame whose first beat is in a high half waits
+for the read of its next row, so no gap opens after its first beat. The
+formatter sends beats 0 to 2 (3 with a VLAN tag), then the R-TAG's first
+word, then the sequence number with two octets of the next input beat, and
+from there two carried octets and two new ones per beat.
+
+.. list-table:: A host frame alone, egress idle, last beat taken at edge e
+   :header-rows: 1
+   :widths: 18 82
+
+   * - cycle
+     - step
+   * - e + 1
+     - last beat written into the gen buffer
+   * - e + 2
+     - commit, descriptor and ``desc_tail``
+   * - e + 3
+     - the egress prefetch takes the descriptor
+   * - e + 4 or e + 5
+     - first row read, in the egress's slot
+   * - e + 6 to e + 8
+     - first beat valid on ``m_a`` or ``m_b``
+
+The figure is 6 + s + o cycles. s is 0 when the cycle of the last beat is the
+egress's own read slot and 1 otherwise, and o is 1 for a frame of more than
+one beat whose first beat is in a high half. Every tagged frame has at least
+four beats, so o is 1 for every tagged frame with an odd start.
+
+When frames for A only and for B only alternate, an egress reads rows that
+hold only one of its own beats at each end of a frame. One read every two
+cycles then cannot keep up with short frames, and the egress idles about one
+cycle per frame. This comes from the one shared read port. The line-rate
+target holds for frames of one mask.
+
+Discard mode starts at the edge that ends the ``STALL_CYCLES``-th cycle in a
+row with a beat held. Beats already fetched are drained and the queue head is
+skipped one per cycle. The frame cut by discard mode counts as skipped, like
+those after it. The egress leaves at an edge x where nothing is held, tready
+is high and no frame is partly fetched, and ``STATUS`` falls then. Frames that
+were queued behind the stalled beat may still wait in the descriptor queue at
+that edge, so the egress goes on skipping, one per cycle and with nothing read
+or sent, up to the tail as it stands in the cycle after x. Every frame
+committed at edge x or earlier is therefore skipped, and this takes at most
+33 cycles. The formatter's word also passes a lane mask from its keep, so the
+lanes past a last beat leave as zero.
+
+Signals between units
+=====================
+
+Events, mms_frer_in to mms_frer_rcvy
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - signal
+     - meaning
+   * - ``ev_push``
+     - one pulse per kept frame, in the close stage, so the engine learns the close order
+   * - ``ev_valid``, ``ev_ready``
+     - the oldest event that has not issued is complete. It issues at the edge where both are high
+   * - ``ev_data``
+     - ``{hit, stream, epoch, tagged, enc_err, seq}``, bit positions ``FR_EV_*``
+
+Decisions, mms_frer_rcvy to the ports, mms_frer_elim and mms_frer_regs
+----------------------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - signal
+     - meaning
+   * - ``dec_valid``, ``dec_port``
+     - one cycle per frame event, four cycles after its issue. The top gates ``dec_valid`` by port for each mms_frer_in
+   * - ``dec_pass``
+     - pass, or discard
+   * - ``dec_matched``
+     - hit, and the event's epoch equal to the table's in stage 1
+   * - ``dec_enc_err``
+     - an encoding error of a matched stream, counted by mms_frer_regs
+
+Head descriptor, mms_frer_in to mms_frer_elim
+---------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - signal
+     - meaning
+   * - ``hd_valid``
+     - the port holds a kept frame that has not been popped
+   * - ``hd_decided``, ``hd_pass``, ``hd_matched``
+     - the decision of that frame, from the cycle in which ``dec_valid`` brings it
+   * - ``hd_start``, ``hd_len``, ``hd_ts``, ``hd_tagged``, ``hd_vlan``
+     - first beat in the buffer, length in octets, timestamp, R-TAG present, VLAN tag present
+   * - ``hd_pop``
+     - releases the head frame and its beats. The next descriptor is in the head register one edge later
+   * - ``rd_en``, ``rd_addr``, ``rd_data``
+     - the buffer's read port, data in the cycle after the read
+
+Gen descriptors and reads, mms_frer_gen to mms_frer_rep
+--------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - signal
+     - meaning
+   * - ``desc_tail``
+     - the committed tail of the descriptor queue, with a wrap bit
+   * - ``a_desc_ptr``, ``b_desc_ptr``
+     - each egress's next descriptor. A frame's space returns when both are past it
+   * - ``*_desc_rd_idx``, ``*_desc_rd_data``
+     - a combinational read of the descriptor flops, ``{start beat, length, seq, tag, vlan, mask}``, bit positions ``FR_GD_*``
+   * - ``rd_slot``
+     - 0 when this cycle's read belongs to A, 1 when it belongs to B
+   * - ``*_rd_en``, ``*_rd_addr``, ``rd_data``
+     - the egress's read request in its slot, and the row in the next cycle for the egress whose slot that was
+
+Installs
+========
+
+An install strobe from mms_frer_regs is high in the access cycle of the
+``*_INSTALL`` write, so the entry changes at the edge that completes it.
+The same edge advances the entry's 2-bit epoch. A lookup carries the epoch
+with its hit, and the receive event carries it on to the engine. In stage 1
+the engine compares it with the table's epoch of the stream, and a frame that
+was looked up before an install of its entry is handled as unmatched.
+
+The recovery install strobe also resets the stream's record in its own edge
+(TakeAny set, RecovSeqNum 0, history 0, the seven counters 0) and disarms its
+timer. An event of that stream in stage 2 or 3 at that edge has read the
+table before the install. Stage 3 compares the table's epoch in its own cycle
+with the one stage 1 read and drops the record write and the timer reload or
+disarm when they differ. An install in the same edge as a stage-3 write wins.
+Without that check the old stream's last pass would arm the new stream's
+timer, and a stream that never received a frame would reset. At the ports
+this gives the same outcome as applying the install in issue order.
+
+We did not keep an epoch in each record and reset the record lazily when it
+differed from the table's. A 2-bit epoch matches the table again after four
+installs with no event of the stream between them, and the old history and
+counters would then come back. The stage-3 compare does not have this
+problem, because an APB write takes two cycles, so at most one install of an
+entry falls between an event's stage 1 and its stage 3.
+
+On the send side the commit is matched only when the lookup's epoch equals
+the table's epoch two edges after the last beat. A generation install resets
+GenSeqNum of its stream, and an install in the commit edge or the edge after
+it wins over that frame's increment, so the frame keeps the old stream's
+number. mms_frer_regs drops the frame's sent strobe with the install for the
+same reason.
+
+Reset
+=====
+
+``rst_n`` is synchronized by mms_reset_sync and the synchronized reset goes
+to every unit. The three tready outputs are registers reset low, and the
+first beats after a reset are taken at edge r + 3, where edge r is the first
+to sample ``rst_n`` high. Records are reset to TakeAny with everything else
+0, timers are disarmed and the tables are empty. Every control register is
+reset. The buffers, the descriptor and event stores, the gen descriptor flops
+and the data entries of the elim queues and the rep FIFOs are not, because a
+pointer or a flag guards every entry. The APB sample registers have no reset
+either, as in the transmit block.
+
+Storage
+=======
+
+The three frame buffers go through mms_ram_1r1w_sync, which tiles an array
+over 4,096 bits from 128 x 64 register files (``fakeregfile_128x64``). The
+receive descriptors go through mms_ram_1r1w in flops, and everything else is
+plain registers. The bit counts come from the parameters in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 10 12 10 24
+
+   * - array
+     - entries
+     - bits each
+     - bits
+     - copies
+     - built from
+   * - receive buffer
+     - 1,024
+     - 64
+     - 65,536
+     - 2
+     - 8 macros each
+   * - gen buffer
+     - 512
+     - 64
+     - 32,768
+     - 1
+     - 4 macros
+   * - receive descriptor store
+     - 32
+     - 88
+     - 2,816
+     - 2
+     - flops
+   * - receive event store
+     - 32
+     - 25
+     - 800
+     - 2
+     - flops
+   * - gen descriptor queue
+     - 32
+     - 41
+     - 1,312
+     - 1
+     - flops
+   * - recovery records
+     - 16
+     - 273
+     - 4,368
+     - 1
+     - flops
+   * - reset timers
+     - 16
+     - 18
+     - 288
+     - 1
+     - flops
+   * - recovery table with epochs
+     - 16
+     - 64
+     - 1,024
+     - 1
+     - flops
+   * - generation table with masks and epochs
+     - 16
+     - 66
+     - 1,056
+     - 1
+     - flops
+   * - close-order queue and order queue
+     - 64
+     - 1
+     - 64
+     - 2
+     - flops
+   * - elim beat queue
+     - 8
+     - 32
+     - 256
+     - 1
+     - flops
+   * - elim frame queue
+     - 4
+     - 96
+     - 384
+     - 1
+     - flops
+   * - rep beat FIFO
+     - 4
+     - 63
+     - 252
+     - 2
+     - flops
+   * - rep prefetch queue
+     - 2
+     - 55
+     - 110
+     - 2
+     - flops
+   * - GenSeqNum
+     - 16
+     - 16
+     - 256
+     - 1
+     - flops
+   * - per-stream recovery settings
+     - 16
+     - 23
+     - 368
+     - 1
+     - flops
+   * - port counters and sent counts
+     - 36
+     - 32
+     - 1,152
+     - 1
+     - flops
+
+That makes twenty 128 x 64 register files, 163,840 bits in all. The records
+are the largest flop array at 4,368 bits. Synthesis counts 21,767 registers
+in the whole block.
+
+Timing
+======
+
+The clock is 3.2 ns at the ASAP7 slow corner, and the block's constraints
+give the neighbouring blocks 30% of the period on every port. On the current
+RTL ``make synth SYN_TOP=mms_frer`` meets timing with a worst setup slack of
++94.3 ps and no negative endpoint, with 75,620 cells, 21,783 registers and
+17,507.6 um2 (7,398.7 um2 sequential), and +321 ps in its own estimate with
+wires. The table below comes from an earlier run of the same target, made
+before the latest changes to mms_frer_in, mms_frer_elim and mms_frer_rep, which
+met with +151.0 ps and 75,485 cells. The timing report's wire load is taken from the whole
+area, which is almost four times that of the transmit block, so high fan-out
+nets that the estimate passed failed in the report in the first runs.
+Synthesis of this block therefore aims at 90% of the period (``tools/``),
+while the constraints and the report still time 3.2 ns.
+
+.. list-table:: Worst path ending in each unit, same run
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - unit
+     - path
+     - slack
+   * - mms_frer_rcvy
+     - stage-2 shifted history to the stage-3 lost count
+     - +151.0 ps
+   * - mms_frer_elim
+     - the output stage's R-TAG flag to the beat queue
+     - +202.5 ps
+   * - mms_frer_regs
+     - registered counter event to its counter
+     - +400.0 ps
+   * - mms_frer_gen
+     - ``penable`` through the install strobe to GenSeqNum
+     - +424.6 ps
+   * - mms_frer_in (A)
+     - ``s_a_tvalid`` to the write pointer
+     - +511.8 ps
+   * - block ports
+     - ``penable`` to ``prdata``
+     - +535.8 ps
+   * - mms_frer_in (B)
+     - ``s_b_tvalid`` to the descriptor pointer
+     - +610.9 ps
+   * - mms_frer_rep (A)
+     - ``m_a_tready`` to the prefetch queue
+     - +712.7 ps
+   * - mms_frer_rep (B)
+     - from ``m_b_tready``
+     - +770.5 ps
+   * - mms_frer_id
+     - lookup key to the registered hit
+     - +991.3 ps
+
+The engine failed first, by 433 ps, from the registered difference through a
+wide decode and an adder chain into the lost count. We moved the 16-bit
+subtract and the window compares into stage 1, which leaves stage 2 with the
+shift and the count of unset bits, and we copy the seven counters from the
+record into registers in stage 2, so that stage 3 is only the adds and the
+write. A unit run of the engine alone then met with +331.6 ps from register to
+register.
+
+The receive path first had combinational head and event outputs, and the two
+ports with mms_frer_elim failed by 1.1 ns across the boundary. The head
+descriptor and the event are now registers with the same cycle timing at the
+ports. In mms_frer_elim the order queue keeps its head port and a not-empty
+flag in registers, the start conditions are formed per port and selected
+last, the output stage counts beats down instead of comparing with the head,
+and ``m_rcv_tready`` reaches only the output and skid registers.
+
+On the send side the choice of ``s_gen_tready`` is a select among full flags
+computed beside the beat checks, and GenSeqNum increments one edge after the
+commit. The path from ``s_gen_tvalid`` to the commit stage, with about 100
+loads on the pin, failed by 180 ps in the report before synthesis aimed at
+90% of the period, and it has met since without an RTL change.
+
+On the current RTL the worst path is in port B, from the close stage's length through the tag parse
+into the event register, on nets with a fan-out of 35 left on low-drive
+cells. The same logic in port A has +316.9 ps. If this path needs more room,
+the close stage's length compares can be computed a cycle earlier, or the
+event write split across the 32 slots.

@@ -145,3 +145,148 @@ targets of the transmit testbench (``test-tx-*``).
      - medium
      - Intervals and cycle times are below one second and at least the engine's minimum, else ``pslverr``. Every candidate event is computed ahead and the earliest fires.
      - ``test-tx-gate-close-events``, ``test-tx-gate-limits``
+
+Review of the frame replication and elimination block's plan
+=============================================================
+
+The plan of mms_frer was read by one reviewer who had only the requirements,
+that plan and the two other blocks' plans, and who also ran a cycle-level
+model of the buffer rules. The reviewer also recomputed, and found to hold,
+line rate on ``s_a`` and ``s_b``, the engine's load of at most two frame
+events per 21 cycles, the order queue of 64 entries against two queues of
+32 descriptors, the read ports, the storage in 128 x 64 macros, the tick of
+312,500 cycles for 1 ms and the decision rules against IEEE 802.1CB-2017,
+7.4.3.4. Test names are make targets of the block's testbench
+(``test-frer-*``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - The host sends back-to-back 60-octet frames of a matched stream while the line drains one tagged frame per 22.5 cycles. After about 1,500 cycles all 32 gen descriptors were in use with half the buffer free, tready stayed high, and about one host frame in three was taken and dropped.
+     - high
+     - ``s_gen_tready`` also falls while no descriptor is free. Only aborted, wrong-length and oversize frames are dropped on the send side.
+     - ``test-frer-gen-throughput`` (matched frames at line pace, tready falls and every frame leaves both egresses), ``test-frer-gen-one-reader``
+   * - Reset time of 2 ticks. A frame passed one cycle before a prescaler tick, the count reached 0 a tick and a cycle later, and a copy arriving 1.5 ticks after the first passed as a duplicate.
+     - medium
+     - RemainingTicks is reloaded with R + 1, so the reset falls between R and R + 1 ticks after the last pass.
+     - ``test-frer-recovery-reset``, ``test-frer-recovery-reset-odd`` (a pass at every prescaler phase, copies just inside and just outside the window), ``test-frer-restart``
+   * - Stream Y is installed in entry 3 while a frame of the old stream X, looked up as handle 3, is still arriving. Its event passed under TakeAny with X's number, and every frame of Y was rogue for a reset time. On the send side an old frame took Y's first number.
+     - medium
+     - Each entry has an install epoch, carried from the lookup to the engine or the commit. A frame looked up before an install of its entry is handled as unmatched.
+     - ``test-frer-install-mid-a``, ``-b`` and ``-gen``, ``test-frer-install-edges-a``, ``-b`` and ``-gen``
+   * - A matched host frame of 1,995 to 2,000 octets gained its R-TAG, went out longer than 2,000 octets and was dropped by every receiver, so it was lost on both paths.
+     - medium
+     - Matched host frames over 1,994 octets are length errors. The system test sets the receivers' maximum frame length for tagged 2,000-octet frames.
+     - ``test-frer-gen-length`` (1,994 and 1,995 octets matched), ``test-frer-loopback-full-long``, ``test-frer-system-long``
+   * - Both paths carry back-to-back 2,000-octet frames with path B 300 cycles behind. Path A loses a frame, B's late copy passes, A's frames queue behind it, and a buffer of 512 rows overflowed on every third frame.
+     - medium
+     - Receive buffers hold 8,192 octets (1,024 rows). The reviewer's model showed no drop at that size.
+     - ``test-frer-long-frames`` (no ``NO_ROOM`` and every frame passed), ``test-frer-loopback-full-long``, ``test-frer-loser-port``
+   * - A winning copy waited behind the other port's duplicate or an APB read, and the send side's alternating read slot added a cycle, so the latencies that the plan called fixed varied.
+     - low
+     - Both latencies are bounds in the specification, with the conditions under which each holds.
+     - ``test-frer-latency`` (maximum against the bounds, minimum as a figure), ``test-frer-pipeline-wait`` (the bound with other streams' events busy)
+   * - History length 1 made a delta of +1 rogue, so one frame passed per reset time.
+     - low
+     - The history length is 2 to 32 and a write outside that range is refused.
+     - ``test-frer-history`` (lengths 2 and 32, refused writes of 0, 1, 33, 34 and 63)
+   * - Untagged 15-beat frames started on fresh rows needed 8 row reads in alternate cycles, leaving an idle cycle per frame on each egress.
+     - low
+     - Beats are packed across frame boundaries in every buffer.
+     - ``test-frer-gen-throughput`` (every length modulo 8 beats on ``m_a`` and ``m_b``), ``test-frer-rcv-throughput`` (minimum frames on ``m_rcv``), the gap assertions of the elim and rep checkers
+   * - The receive descriptor held a timestamp or a sequence number, but a queued frame needs both.
+     - low
+     - Receive descriptors hold the timestamp, and the event store beside them holds the sequence number.
+     - ``test-frer-timestamp``, and the timestamp compare on every beat of every passed frame
+   * - With one-beat frames on both ports every cycle, frame events took every issue slot and counter reads never completed.
+     - low
+     - Every fourth issue slot goes to the oldest waiting non-frame event, so reads and commands have a stated bound.
+     - ``test-frer-onebeat-reads`` (longest access against the bound), ``test-frer-busy-stream-cmd``
+
+Protocol models of the replication and elimination block
+=========================================================
+
+The recovery pipeline and the buffer ownership were model-checked while
+mms_frer_rcvy and the buffer units were being written (``make model``), so
+the findings reached that RTL as it was written. Each
+counterexample removes one rule of the design and shows what happens
+without it, and each has a directed test. Two of the rules were changes to
+the plan, and the table says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 36 26
+
+   * - counterexample
+     - rule shown necessary
+     - covered by
+   * - Two copies of one sequence number close back to back, and the second reads the record before the first has written it. Both pass.
+     - The interlock keeps an event of a stream out of stages 1 and 2 while an earlier one of that stream is there.
+     - ``make model-cex``, ``test-frer-rogue-dup`` (copies at one edge), ``test-frer-copies-apart`` (copies 0 to 4 edges apart), ``test-frer-cmd-meet``
+   * - A frame's entry is installed at the edge its event enters stage 1, and the frame is applied to the new stream under TakeAny.
+     - Stage 1 compares the event's epoch with the table's, and a stale frame is unmatched.
+     - ``make model-cex``, ``test-frer-install-mid-a``, ``-b``
+   * - A frame in the pipeline passes and reloads the timer after its count ran out and the expiry was queued. The expiry then reset a stream that had just passed a frame, and a late copy passed again.
+     - An expiry acts only if its stream is still armed with 0 remaining when it is in stage 2.
+     - ``make model-cex``, ``test-frer-expiry-recheck`` (the copy closing from 14 edges before to 6 after the tick)
+   * - A RESET waits while frames of its stream issue every third cycle. It is interlocked at its slot, loses it, and waits past the bound.
+     - A reserved-slot event that is interlocked keeps first place until it issues.
+     - ``make model-cex``, ``test-frer-busy-stream-cmd``
+   * - A frame passes its epoch compare and the entry is installed while the frame is in stage 2. Its stage-3 reload arms the new stream's timer, and a stream that never received a frame resets.
+     - Stage 3 writes the record and the timer only if the table's epoch still equals the one stage 1 read, and an install in the same edge wins. The plan reloaded the timer unconditionally.
+     - ``make model-cex``, ``test-frer-install-reload`` (install 0 to 12 edges after the close)
+   * - Four installs of one entry with no frame between bring a 2-bit epoch stored in the record back to its old value, and the new stream starts with the old history and counters.
+     - The install resets the record at its own edge, and the record stores no epoch. This replaced the plan's lazy reset. The limit for frames looked up before four installs is stated in the specification.
+     - ``make model-cex``, ``test-frer-epoch-wrap`` (4 and 8 installs of receive and generation entries)
+   * - With each wait bound lowered by one, the oldest non-frame event waits 6 cycles and the head frame event 4.
+     - The specification's access bound counts these waits. Its ``m_rcv`` latency bound excludes a command, read or expiry of the frame's own stream around the close.
+     - ``make model-cex``, ``test-frer-onebeat-reads``, ``test-frer-pipeline-wait``
+   * - Two discarded frames at the head of port A, the second released first. The ring could not reuse the hole, and the next frame ran into the first, which still held its space.
+     - Releases and pops change only the head of a descriptor queue.
+     - ``make model-cex``, ``test-frer-release-wrap``
+   * - A port whose copies always lose, with discarded heads released only while the egress serves that port. Nothing released them and the port dropped every frame.
+     - Discarded heads of either port are released at once, whatever the egress serves.
+     - ``make model-cex``, ``test-frer-loser-port``
+   * - The egress popped a descriptor when it started the frame, and the writer reused space still being read.
+     - The egress pops the descriptor after the frame's last row read is issued.
+     - ``make model-cex``, ``test-frer-pop-reads``
+   * - The gen buffer returned a frame's space once either reader was past it, and the slower reader read rewritten beats.
+     - Space returns once both egresses are past the frame.
+     - ``make model-cex``, ``test-frer-gen-one-reader``
+   * - Egress A dies in the middle of a frame for A only. The gen buffer and its descriptors fill, and the host and egress B stop for good.
+     - Discard mode after ``STALL_CYCLES``, which skips frames and lets B and the host go on.
+     - ``make model-cex``, ``test-frer-discard-mixed``, ``test-frer-discard-a``, ``-b``
+
+Changes made to the plan during the design
+===========================================
+
+These changes came up while the units were written. Each keeps the plan's
+behaviour at the ports, or is stated in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - change
+     - reason
+     - covered by
+   * - Frame events issue in the order their frames closed, A before B at one edge, from a 64-entry queue of port bits, in place of alternation between the ports.
+     - Alternation made the order of ``m_rcv`` and of every outcome depend on the engine's timing. Close order can be predicted from the ports, so the model and the specification state it.
+     - every ``test-frer-*`` target through the model, ``test-frer-rogue-dup`` (copies at one edge), the close-order assertion of the engine's checker
+   * - A dropped frame, on either side, rewinds the write pointer and never takes a descriptor.
+     - Only frames that may leave hold space, so space returns strictly in order from the head of the descriptor queue, and a drop cannot leave a hole behind a kept frame.
+     - ``test-frer-descriptors-b-drops``, ``test-frer-oversize``, ``test-frer-no-room-a``, ``-b``, ``test-frer-gen-abort``
+   * - The install strobe resets the stream's record at its own edge, and stage 3 drops the writes of events that read the table before it. The record keeps no epoch.
+     - A 2-bit epoch stored in the record matches the table again after four installs with no event between, and the old record would come back.
+     - ``test-frer-epoch-wrap``, ``test-frer-install-reload``
+   * - The send side commits a frame two cycles after its last beat, and samples the table's epoch and ``DEFAULT_PORTS`` then.
+     - A frame of 14 or 15 octets asks for its lookup in the cycle after its last beat, so its answer is there only two edges after it.
+     - ``test-frer-install-edges-gen``, ``test-frer-gen-short``
+   * - After an egress leaves discard mode it goes on skipping, with nothing read or sent, every frame committed up to the exit edge, for at most 33 cycles.
+     - Frames committed before discard mode began could still wait in the descriptor queue at the exit and were sent, however long before they had ended. The rule is now exact at the exit edge.
+     - ``test-frer-discard-a``, ``-b``, ``test-frer-discard-commit``, ``-0``, ``test-frer-random-discard-1``, ``-2``, the rep checker's bound on the walk

@@ -720,8 +720,9 @@ The recovery engine reads a stream's record in stage 1 and writes it in stage
 3, so a second event of the same stream must not see the record before the
 first one has written it. The frame buffers hand space between a writer, the
 recovery decisions, the release of discarded frames and one or two readers.
-Before mms_frer_rcvy and the buffer units were written we checked both as
-Murphi models with rumur. ``dv/murphi/mms_frer_rcvy_protocol.m`` holds the
+We checked both as Murphi models with rumur while mms_frer_rcvy and the
+buffer units were being written, so the findings reached that RTL as it was
+written rather than before it. ``dv/murphi/mms_frer_rcvy_protocol.m`` holds the
 engine cycle by cycle, and ``dv/murphi/mms_frer_buffer_protocol.m`` holds the
 buffers as messages. ``make model`` checks both outside CI and ``make
 model-cex`` reproduces the counterexamples below.
@@ -1078,8 +1079,10 @@ again. If the record were taken as reset only when its stored epoch differs
 from the table's, the new stream would start with the old history and
 counters ("a record differs from the reference", run
 ``frer_rcvy_record_epoch``). The same happens when four installs follow with
-no frame at all. The design keeps a stale flag per stream instead, and
-``frer_rcvy_install4`` holds with four installs.
+no frame at all. The model keeps a stale flag per stream instead, and
+``frer_rcvy_install4`` holds with four installs. The design reaches the same
+result another way: the install resets the record at its own edge, and stage 3
+drops the writes of events that read the record before it.
 
 A frame event that waits through four installs of its entry is a different
 matter. Its epoch compares equal again, and it is applied to the new stream
@@ -1141,9 +1144,10 @@ specification states those seen at the ports.
 * Stage 3 reloads the timer only if the stream's table epoch still equals
   the one stage 1 compared against, and an install wins over a reload in the
   same edge (FR5). The specification says so under "Installs".
-* An install sets a stale flag of the stream, stage 1 takes the record as
-  reset while it is set, and a record write made under the current epoch
-  clears it (FR6). The epoch stored with the record is not enough.
+* An install must reset the record whatever its stored epoch (FR6). The
+  epoch stored with the record is not enough. The model does it with a stale
+  flag per stream, and the design by resetting the record at the install edge
+  and dropping the stage-3 writes of events that read it before.
 * An expiry acts only if the stream is still armed with 0 remaining when it
   is in stage 2 (FR3). A frame applied after the count ran out but before the
   expiry is judged against the old history and reloads the timer, so the

@@ -695,3 +695,305 @@ directed tests in ``test-top-line-error-frames``, ``test-top-preemption`` and
 verify and respond handshake over a lossy link were model-checked before
 mms_merge was written. Their counterexamples are the directed tests
 ``test-tx-mt1`` to ``test-tx-mt7`` (``doc/protocol_model.rst``).
+
+Replication and elimination testbench
+=====================================
+
+mms_frer has its own top-level testbench (``mms_frtb`` in ``dv/frer``),
+written from the interface specification without reading the RTL. The test
+is chosen with ``+test``, and each make target names a test, a seed and its
+settings.
+
+Parts
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - part
+     - what it does
+   * - talker
+     - makes the next tagged frame of a receive stream, with its own sequence counter per stream, and hands one copy to each path. It can lose one copy or give it bad status
+   * - path models
+     - one per line port, with random delay, loss, duplication, reordering by up to 4 frames and by 40 to 80 frames, and bad status. At most one copy of a frame is harmed, so every sequence number stays recoverable
+   * - sources
+     - ``s_a`` and ``s_b`` in the receive block's express format, ``s_gen`` in the transmit block's client format, with random gaps between and inside frames and optional 10 Gb/s line pacing
+   * - sinks
+     - ``m_rcv``, ``m_a`` and ``m_b`` with random tready, long stalls, a hold for directed tests and optional line pacing
+   * - APB master
+     - one process serves every register access of the tests, with ``pslverr`` returned to the caller
+   * - monitors
+     - take every input frame as the pins carried it, with the enables sampled at its first beat and the lookup after its key beat, and every output frame with its first and last edge
+   * - reference model
+     - ``dv/frer/model/mms_frtb_model.sv`` predicts ``m_rcv``, ``m_a``, ``m_b`` and every counter, described below
+   * - scoreboard
+     - compares each output frame beat for beat (lanes within tkeep), with its length field, timestamp and abort bit, against the head of the model's queue for that output, and reads all port counters and the recovery counters and state of all 16 streams at the end of every test
+   * - random initial state
+     - every target starts mms_frer from a random state drawn from its seed
+   * - watchdog
+     - a cycle watchdog fails the test after 2,000,000 cycles unless ``+watchdog`` sets another limit
+
+How the model predicts
+----------------------
+
+The model keeps the tables, the stream settings, the 16 records and their
+timers, GenSeqNum and all counters. At each edge it takes what the monitors
+saw in the order the specification gives. First beats sample the enables,
+then the APB write of that edge takes effect, and then lookups, the ``s_gen``
+commit and the receive closes see it, port A before port B. Every receive
+frame is applied to its record atomically at its close, so the model predicts
+the engine's close order without a cycle model of the pipeline. Passed frames
+queue for ``m_rcv`` in that order, and committed host frames for each egress
+in commit order. A pass reloads the timer, and ticks fall at fixed edges from
+the last ``TICK_CYCLES`` write.
+
+Where the specification leaves the outcome open, the model follows every
+allowed outcome or flags it. A frame closing within 8 edges of the tick that
+runs its stream's count out may see either state. A frame that may or may not
+find room opens a second branch of the model, and later outputs and counters
+rule out the branches that do not hold (at most 256 at once). Frames around
+an install of their entry, a ``DEFAULT_PORTS`` write at the edge of an
+unmatched commit and a STRIP change while passed frames wait are flagged as
+open, and a test fails on a flagged event unless it checks that frame itself.
+Discard mode on ``m_a`` and ``m_b`` is followed from the ports. An episode
+begins after ``STALL_CYCLES`` cycles with a beat held, closes when the held
+beat and any closing beat have been taken, and is left in the next cycle with
+tready high. Frames committed while it is open must be skipped, and frames
+committed between its close and its end may be sent or skipped.
+
+Tests
+-----
+
+The targets are ``test-frer-*`` in ``dv/frer/rules.mk``,
+``dv/frer/directed.mk``, ``dv/frer/registers.mk`` and ``dv/frer/edges.mk``. Every test also ends with the full counter read and
+the check that no expected frame is left.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - target
+     - what it does
+     - what it checks
+   * - ``test-frer-smoke``
+     - tagged frames on both ports, one unmatched and one short frame, and host frames of matched streams to both egresses and one unmatched
+     - every output frame and counter
+   * - ``test-frer-random-1`` to ``-4``
+     - phases of random traffic on both sides with the path impairments and random tready on every output. Between phases a short tick lets timers run out, then stream resets, clears, installs (sometimes of another stream's key) and new settings
+     - every output frame, the counters after each phase, and counter reads under traffic against the model's value from 20 cycles before the access to its value at the end
+   * - ``test-frer-random-stall-1`` to ``-4``
+     - as random, with ``m_rcv`` stalls of up to 2,500 cycles so that buffers fill
+     - the same, with no-room outcomes followed as branches
+   * - ``test-frer-random-discard-1``, ``-2``
+     - as random, with line ports that stop for longer than ``STALL_CYCLES``
+     - the same, with discard mode followed from the ports
+   * - ``test-frer-reset``
+     - three resets in the middle of traffic, each followed by traffic on fresh tables
+     - outputs quiet up to edge r + 1, inputs not ready up to r + 2, the first beats on ``s_a``, ``s_b`` and ``s_gen`` taken at r + 3, and an ID read with its setup phase in cycle r + 2 completing at r + 3
+   * - ``test-frer-rcv-throughput``
+     - 1,500 minimum tagged frames on both ports at 10 Gb/s line rate, B a little behind A
+     - no idle ``m_rcv`` cycle while a frame waited longer than the latency bound after its close, ``s_a`` and ``s_b`` never not ready, all frames passed, no ``NO_ROOM``, and the ``m_rcv`` busy share as a figure
+   * - ``test-frer-gen-throughput``
+     - untagged host frames of every length modulo 8 beats at full speed, then matched frames against both egresses at line pace
+     - ``s_gen_tready`` never low at full speed and no idle egress cycle while a frame waited longer than the latency bound after its last beat, then tready falls as the queue fills and ``GEN_FRAMES``, ``A_SENT`` and ``B_SENT`` all equal the frames sent
+   * - ``test-frer-latency``
+     - 600 random receive pairs and single copies and host frames with the outputs always ready
+     - the maximum latency of ``m_rcv`` and of ``m_a`` and ``m_b`` against the specification's bounds, minimum and histograms as figures, and the same-edge case as a figure
+   * - ``test-frer-recovery-reset``, ``-odd``
+     - a pass at every prescaler phase with ``TICK_CYCLES`` 64 and 67, then copies closing at t1 - 8 and t2 + 8 (t1 and t2 are the (R + 1)-th ticks after k and k + 8)
+     - the first copy discarded and the second passed at every phase, and the cycles until the state word reads TakeAny again as a figure
+   * - ``test-frer-long-frames``
+     - 100 frames of 2,000 octets at line rate on both ports with B 300 cycles behind, a single loss on each path every 40 frames
+     - every frame passed and no ``NO_ROOM``
+   * - ``test-frer-timestamp``
+     - 200 pairs with the copies in either order, ``m_rcv`` ready half the time, STRIP cleared halfway
+     - the timestamp of the passed copy on every beat
+   * - ``test-frer-descriptors-a``, ``-b-drops``
+     - unmatched 20-beat frames with ``m_rcv`` stopped, on A, and on B with an oversize frame that runs out of room first
+     - the 32nd kept frame kept and the next dropped for no room, and a dropped frame taking no descriptor
+   * - ``test-frer-descriptor-return``, ``-10``, ``-9``
+     - 32 frames of 20 beats wait on one port, ``m_rcv`` takes all 20 beats of the first (or 10, or 9) and stops, and a new frame closes
+     - with all taken the new frame is kept, with 9 taken it is dropped for no room, and with 10 either is allowed
+   * - ``test-frer-discard-commit``, ``-0``
+     - ``m_a`` stalls inside a frame into discard mode, a second frame commits, and ``m_a`` runs again 2 (or 0) cycles after the host is idle
+     - the second frame skipped on ``m_a`` and sent on ``m_b``
+   * - ``test-frer-bad-status``
+     - bad status on each port
+     - the other copy passes, a bad frame takes no sequence number, and bad status outranks everything but oversize
+   * - ``test-frer-no-room-a``, ``-b``, ``-both``
+     - ``m_rcv`` held low until the descriptors or the buffer fill, on each port and on both
+     - the 33rd kept frame and the frame that would take beat 2,049 dropped exactly, and on both ports the duplicates of one port released at once
+   * - ``test-frer-oversize``
+     - frames over 2,000 octets on each port, with and without a stream
+     - dropped and counted, and the oversize frame keeps none of its beats
+   * - ``test-frer-enc-error``
+     - tagged frames ending at every octet from the EtherType to the sequence number, with and without VLAN, on both ports
+     - discarded and counted per port
+   * - ``test-frer-untagged``
+     - untagged frames of a stream with TakeNoSequence on and off, then swapped, STRIP off
+     - pass or discard and ``TAGLESS``
+   * - ``test-frer-strip-change``
+     - STRIP cleared while passed frames wait for ``m_rcv``
+     - the frame on the port and the next may take either value, every later one leaves whole
+   * - ``test-frer-rogue-dup``
+     - the specification's examples with H = 4 and across the wrap, rogue and duplicate frames at the window's edges and half the sequence space away, and copies on both ports at one edge
+     - each decision and counter, and the state word after every step
+   * - ``test-frer-seq-wrap``
+     - sequence numbers through 65,535 on both paths with loss, duplicates and reordering
+     - every output frame and counter
+   * - ``test-frer-history``
+     - history lengths 2 and 32 with in-order and reordered traffic, and writes of 0, 1, 33, 34 and 63
+     - the decisions, and each refused write with ``pslverr`` and the old value kept
+   * - ``test-frer-restart``
+     - a stream silent for R ticks
+     - it resets once and then starts afresh
+   * - ``test-frer-cmd-meet``
+     - stream commands whose access meets the close of a frame of their stream, then commands under floods of other streams' and the same stream's frames, and refused commands
+     - the record is one of the two orders, refused commands get ``pslverr`` and wait for nothing
+   * - ``test-frer-onebeat-reads``
+     - one-beat frames on both ports every cycle with counter reads and stream commands, and all 16 timers expiring at one tick inside the flood
+     - the longest engine access against the access bound (a figure), frames on ``m_rcv`` in close order, and all 16 resets by the timer
+   * - ``test-frer-install-mid-a``, ``-b``, ``-gen``
+     - an install of the entry while a long frame of the old stream arrives on one port or on ``s_gen``
+     - the frame passes unmatched (on ``s_gen`` untagged to ``DEFAULT_PORTS``) and the new stream starts clean (GenSeqNum 0)
+   * - ``test-frer-install-edges-a``, ``-b``, ``-gen``
+     - a frame's beat 3 swept across the install edge w of its own entry
+     - old stream, unmatched or new stream as the specification's table gives, the free cases skipped
+   * - ``test-frer-gen-wrap``
+     - 65,556 host frames of 14 to 16 octets on one generation stream
+     - every tag on both egresses through the wrap, then ``GEN_SEQ`` 20 and ``GEN_SENT`` 65,556
+   * - ``test-frer-gen-abort``
+     - aborted host frames
+     - no number taken and nothing sent
+   * - ``test-frer-gen-length``
+     - length fields disagreeing with the beats both ways, and matched frames of 1,994 and 1,995 and unmatched of 2,000 and 2,001 octets
+     - the length errors counted and the frames within the limits sent
+   * - ``test-frer-gen-short``
+     - short host frames back to back between long ones that keep the send buffer close to full
+     - every frame whole on both egresses
+   * - ``test-frer-discard-a``, ``-b``
+     - one egress stalls in the middle of a frame
+     - discard mode after ``STALL_CYCLES``, the closing beat with the abort bit, skipped frames counted, the other egress and ``s_gen`` never held, and the exit
+   * - ``test-frer-discard-last-a``, ``-b``
+     - the stalled beat is its frame's last
+     - no closing beat, the frame counts in ``SENT``, the frames reached are skipped
+   * - ``test-frer-output-lanes``
+     - frames of every length modulo 4 on all outputs, tagged and untagged, stripped and whole
+     - the lanes beyond tkeep of every last beat are zero
+   * - ``test-frer-copies-apart``
+     - two copies of one number closing 0 to 4 edges apart, alone and behind frames of other streams, so that their events issue in consecutive cycles
+     - the first copy passes and the second is a duplicate, with ``PASSED`` and ``DISCARDED`` equal to the pairs
+   * - ``test-frer-gen-full``
+     - with ``m_a`` stopped and discard mode off, a first host frame of each length from 1 to 16 beats and then 64-beat frames until the send buffer is full, with a filler frame first where needed so that the second frame starts in the upper half of a row
+     - ``s_gen_tready`` in every cycle against the room the release rules allow, exactly 1,024 beats held once tready stays low, and every frame on ``m_a`` after the restart
+   * - ``test-frer-short-unmatched``
+     - frames of 1 to 13 octets on both ports with and without a matching DA prefix, some with bad status or with 0xF1 or 0x81 at octet 12, then 14- and 15-octet untagged frames of a stream, two of them with 0x8100 at octets 12 and 13
+     - the short frames pass unmatched and touch no record, counts worked out in the test, and the 14- and 15-octet frames discarded as tagless
+   * - ``test-frer-registers``
+     - every register's reset value and access rule, table staging, installs and read-back with epochs, traffic with counter reads and stream commands, ``CNT_CLEAR`` at and near counter events, an install at the commit of a frame of the old stream, and ``STATUS`` in discard mode
+     - each value against a shadow of the register map written from the specification, every refused write with ``pslverr`` and nothing changed, and the longest waiting access phase against the access bound
+
+The protocol models' counterexamples are the remaining directed targets,
+listed in the design review results with the case each one covers:
+``test-frer-install-reload``, ``test-frer-epoch-wrap``,
+``test-frer-pipeline-wait``, ``test-frer-expiry-recheck``,
+``test-frer-busy-stream-cmd``, ``test-frer-release-wrap``,
+``test-frer-loser-port``, ``test-frer-pop-reads``,
+``test-frer-gen-one-reader`` and ``test-frer-discard-mixed``.
+
+Loopback and system tests
+-------------------------
+
+``test-frer-loopback-*`` (``dv/frer/loopback``) joins two mms_frer through
+two line paths. The near block numbers and replicates the host's frames, and
+the far block eliminates them. Each path has its own delay and can lose,
+damage, double and reorder copies, never both copies of one frame. The
+scoreboard has its own vector recovery and checks every tagged copy leaving
+the near block against its host frame and number, every host frame exactly
+once on the far ``m_rcv`` with its timestamp (with ``+strict`` also in host
+order within its stream), the AXI4-Stream rules on the outputs, far ``s_a``
+and ``s_b`` always ready, and the counters and GenSeqNum of both blocks. The
+targets vary the impairments: ``clean``, ``loss``, ``skew`` (path B 200 to
+260 cycles behind), ``lag`` (1,200 cycles behind), ``reorder``, ``long``
+(40% of frames at the limit, 1,994 octets matched and 2,000 unmatched),
+``full-long`` and ``backpressure``.
+
+``test-frer-system`` and ``test-frer-system-long`` put an mms_tx, a 10 Gb/s
+line and an mms_rx in each path, with express traffic only and the receivers'
+maximum frame length set to 2,004 octets for tagged 2,000-octet frames with
+their FCS. They check the same end-to-end results, and each transmitter's and
+receiver's express counters against what its line did. The bound checkers of
+the transmit and receive blocks are compiled in.
+
+Bound checkers
+--------------
+
+Every unit has a checker in ``dv/checkers`` (``frer_checkers.f``), and all of
+them run in every ``test-frer-*`` target of the top-level testbench. The
+loopback and system benches do not compile them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - checker
+     - assertions
+     - what they hold
+   * - ``mms_frer_in_checker``
+     - 24
+     - tready high out of reset and low in it, buffer and descriptor bounds, writes only into room, reads only of live rows, pops only of decided heads, a decision for the head shown in its own cycle, one event per close after its push, a sequence number only in the event of a tagged frame without an encoding error, decisions only for issued events, one drop reason per counted frame, one lookup per frame
+   * - ``mms_frer_id_checker``
+     - 13
+     - each lookup result against the table of the cycle before, results held, one install at a time, the epoch advance, installed entries and their keeping
+   * - ``mms_frer_rcvy_checker`` (engine and issue)
+     - 25
+     - one issue per cycle, the interlock in stages 1 to 3, decisions four cycles after their event with the right source and flags, ``sw_done`` only for an APB event and within its bound, the close-order queue bound and order, expiries and APB events issued only while waiting, the held slot, and the waiting bound of an expiry
+   * - ``mms_frer_elim_checker``
+     - 27
+     - the AXI4-Stream rules on ``m_rcv``, no abort, the length on the first beat against the beats, zero lanes past the keep of a last beat, the timestamp held through the frame, no gap inside a frame or once the next frame's first row was read, order queue bounds, a pass on an empty queue read at once, pops only of decided heads of the right kind, reads of one port per cycle at the head frame's rows, and the beat and frame queue bounds
+   * - ``mms_frer_gen_checker``
+     - 25
+     - tready against room and descriptors, no store into a full buffer, commits in order and contiguous, readers inside the queue, release only when both are past, read slots alternate, GenSeqNum against a shadow count, untagged frames with sequence 0, one outcome and one counted frame per last beat
+   * - ``mms_frer_rep_checker``
+     - 28
+     - the AXI4-Stream rules on its output, keep on middle and last beats, zero lanes past the keep of a last beat, the length only on the first beat and equal to the beats, the abort bit only on a closing beat, no gap in a frame, entry to discard mode exactly when due, skips only in discard mode or in the bounded walk after it with nothing read or sent, leaving only at a frame boundary, reads only in its slot and within room, FIFO and queue bounds
+   * - ``mms_frer_regs_checker``
+     - 45
+     - the APB3 protocol, ``pready`` low only while an engine access waits and for no longer than the access bound, read data of every register group against shadows, refusals, install strobes and fields, settings held, reset values, counter increments, clears and wraps
+
+Not checked
+-----------
+
+* The scoreboard compares only the lanes within tkeep. The zero lanes past a
+  last beat are checked by ``test-frer-output-lanes`` and by the elim and rep
+  checkers.
+* The model follows at most 256 open no-room branches. A random test that
+  opens more fails as "left the outcome open" and proves nothing about the
+  design.
+* The ``m_rcv`` latency bound is checked only where the specification's
+  conditions hold. A frame closing on ``s_b`` at the same edge as an ``s_a``
+  frame is reported as a separate figure in ``test-frer-latency``, and frames
+  whose own stream has a command, read or expiry near the close are only
+  reported in ``test-frer-pipeline-wait``.
+* The bench's discard check accepts either outcome for a frame committed
+  between the close of an episode and the cycle it is left, where the
+  specification skips every frame committed by the exit edge. Only
+  ``test-frer-discard-commit`` and ``-0`` check that case exactly.
+* The bench checks ``s_gen_tready`` against the room of the send buffer only
+  while ``STALL_CYCLES`` is at least 10,000, so that no egress can enter
+  discard mode. ``test-frer-gen-full`` checks it itself with discard mode
+  off.
+* Installs of one entry four or more times while a frame that hit it is
+  arriving or waiting are never made.
+* Illegal tkeep values on ``s_a`` and ``s_b`` are never sent.
+* When short frames for A only and for B only alternate, an egress can idle
+  about one cycle per frame, because both egresses share the gen buffer's read
+  port. No target measures it. The throughput tests send every frame to both
+  egresses.
+* Line and branch coverage of the block has not been measured.
+
+Known failures
+--------------
+
+No ``test-frer-*`` target is listed in ``KNOWN_FAIL``.
