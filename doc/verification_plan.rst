@@ -924,14 +924,14 @@ line and an mms_rx in each path, with express traffic only and the receivers'
 maximum frame length set to 2,004 octets for tagged 2,000-octet frames with
 their FCS. They check the same end-to-end results, and each transmitter's and
 receiver's express counters against what its line did. The bound checkers of
-the transmit and receive blocks are compiled in.
+all three blocks are compiled in.
 
 Bound checkers
 --------------
 
 Every unit has a checker in ``dv/checkers`` (``frer_checkers.f``), and all of
-them run in every ``test-frer-*`` target of the top-level testbench. The
-loopback and system benches do not compile them.
+them run in every ``test-frer-*`` target, in the top-level testbench and on
+both blocks of the loopback and system benches.
 
 .. list-table::
    :header-rows: 1

@@ -1,6 +1,7 @@
 +incdir+dv/tb
 +incdir+dv/frer/loopback
 -f rtl/mms_frer.f
+-f dv/checkers/frer_checkers.f
 dv/models/fakeregfile_128x64.v
 dv/tb/mms_tb_pkg.sv
 dv/tb/mms_tb_apb.sv

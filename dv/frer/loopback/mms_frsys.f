@@ -1,6 +1,7 @@
 +incdir+dv/tb
 +incdir+dv/frer/loopback
 -f rtl/mms_frer.f
+-f dv/checkers/frer_checkers.f
 -f rtl/mms_tx.f
 -f rtl/mms_rx.f
 -f dv/checkers/tx_checkers.f
