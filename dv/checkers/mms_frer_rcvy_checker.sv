@@ -302,3 +302,406 @@ bind mms_frer_rcvy_issue mms_frer_rcvy_issue_checker u_rcvy_issue_checker (
     .iss_slot_q      (iss_slot_q)
 );
 /* verilator lint_on DECLFILENAME */
+
+// Reference records of all 16 streams, applied atomically in issue order,
+// for the decisions, counter reads and records of mms_frer_rcvy
+/* verilator lint_off DECLFILENAME */
+module mms_frer_rcvy_model_checker (
+    input logic          clk,
+    input logic          rst_n,
+    input logic [  24:0] ev_a_data,
+    input logic [  24:0] ev_b_data,
+    input logic          iss_frame,
+    input logic          iss_port,
+    input logic          iss_sw,
+    input logic          iss_exp,
+    input logic [   3:0] iss_exp_stream,
+    input logic [   1:0] iss_sw_op,
+    input logic [   3:0] iss_sw_stream,
+    input logic [   2:0] iss_sw_index,
+    input logic [  31:0] rcv_epochs,
+    input logic          inst_valid,
+    input logic [   3:0] inst_stream,
+    input logic [  95:0] cfg_hist_len,
+    input logic [ 255:0] cfg_reset_ticks,
+    input logic [  15:0] cfg_take_no_seq,
+    input logic [  19:0] cfg_tick_cycles,
+    input logic          cfg_tick_restart,
+    input logic          dec_valid,
+    input logic          dec_pass,
+    input logic          dec_matched,
+    input logic          dec_enc_err,
+    input logic          sw_done,
+    input logic [  31:0] sw_rdata,
+    input logic [  15:0] rcvy_take_any_q,
+    input logic [ 255:0] rcvy_recov_seq_q,
+    input logic [ 511:0] rcvy_hist_q,
+    input logic [3583:0] rcvy_cnt_q
+);
+
+  // The shared include holds constants for every unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mms_frer_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  typedef struct {
+    bit take_any;
+    bit [15:0] recov;
+    bit [31:0] hist;
+    bit [31:0] cnt[FR_RC_NUM];
+  } record_t;
+
+  typedef struct {
+    bit pass;
+    bit matched;
+    bit enc_err;
+    bit counted;
+    int stream;
+    bit [15:0] seq;
+    int generation;
+  } decision_t;
+
+  typedef struct {
+    bit read;
+    bit [31:0] data;
+  } answer_t;
+
+  record_t model[FR_STREAMS];
+  record_t prior[FR_STREAMS];
+  int flight[FR_STREAMS];
+  int generation[FR_STREAMS];
+
+  // Reset timers
+  bit [19:0] count;
+  bit armed[FR_STREAMS];
+  bit [16:0] remain[FR_STREAMS];
+  bit [16:0] reload_value[FR_STREAMS];
+  int reload_in[FR_STREAMS];
+  int disarm_in[FR_STREAMS];
+
+  decision_t decisions[$];
+  answer_t answers[$];
+
+  // Events wait one cycle, so that they meet the settings and epochs of
+  // the engine's stage 1 and an install of the same edge comes after them
+  bit held_frame, held_sw, held_exp;
+  bit [24:0] held_data;
+  bit [1:0] held_op;
+  bit [3:0] held_stream;
+  bit [2:0] held_index;
+  int exp_stream_q[$];
+  int exp_due_q[$];
+  int cycle;
+
+  function automatic record_t reset_record();
+    record_t r;
+    r.take_any = 1'b1;
+    r.recov = 16'd0;
+    r.hist = 32'd0;
+    foreach (r.cnt[i]) r.cnt[i] = 32'd0;
+    return r;
+  endfunction
+
+  function automatic bit [31:0] window(input int length);
+    bit [31:0] w;
+    for (int j = 0; j < 32; j++) w[j] = j < length;
+    return w;
+  endfunction
+
+  // Vector recovery of IEEE 802.1CB-2017, 7.4.3.4, as the interface
+  // specification writes it
+  function automatic bit recover(inout record_t r, input int length, input bit no_seq,
+                                 input bit has_tag, input bit [15:0] seq, output bit reload);
+    int delta;
+    bit pass;
+    pass   = 1'b0;
+    reload = 1'b0;
+    delta  = int'($signed(seq - r.recov));
+    if (!has_tag) begin
+      pass = no_seq;
+      if (no_seq) r.cnt[FR_RC_PASSED]++;
+      else r.cnt[FR_RC_TAGLESS]++;
+    end else if (r.take_any) begin
+      pass = 1'b1;
+      r.take_any = 1'b0;
+      r.recov = seq;
+      r.hist = 32'd1;
+      r.cnt[FR_RC_PASSED]++;
+    end else if (delta >= length || delta <= -length) begin
+      r.cnt[FR_RC_ROGUE]++;
+    end else if (delta > 0) begin
+      for (int j = length - delta; j < length; j++) begin
+        if (!r.hist[j]) r.cnt[FR_RC_LOST]++;
+      end
+      pass = 1'b1;
+      r.recov = seq;
+      r.hist = (r.hist << delta) | 32'd1;
+      r.cnt[FR_RC_PASSED]++;
+      if (delta != 1) r.cnt[FR_RC_OUT_OF_ORDER]++;
+    end else if (r.hist[-delta]) begin
+      r.cnt[FR_RC_DISCARDED]++;
+    end else begin
+      pass = 1'b1;
+      r.hist[-delta] = 1'b1;
+      r.cnt[FR_RC_PASSED]++;
+      r.cnt[FR_RC_OUT_OF_ORDER]++;
+    end
+    r.hist &= window(length);
+    reload = pass && has_tag;
+    return pass;
+  endfunction
+
+  function automatic bit same(input record_t a, input record_t b);
+    if (a.take_any != b.take_any || a.recov != b.recov || a.hist != b.hist) return 1'b0;
+    foreach (a.cnt[i]) if (a.cnt[i] != b.cnt[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic record_t engine_record(input int s);
+    record_t r;
+    r.take_any = rcvy_take_any_q[s];
+    r.recov = rcvy_recov_seq_q[s*16+:16];
+    r.hist = rcvy_hist_q[s*32+:32];
+    foreach (r.cnt[i]) r.cnt[i] = rcvy_cnt_q[s*FR_RC_NUM*32+i*32+:32];
+    return r;
+  endfunction
+
+  // Reference model, one step per clock edge
+  bit record_ok;
+  bit decision_ok;
+  bit answer_ok;
+  bit once_ok;
+  bit [15:0] passed[FR_STREAMS][$];
+  int passed_generation[FR_STREAMS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (model[s]) begin
+        model[s] = reset_record();
+        prior[s] = reset_record();
+        flight[s] = 0;
+        generation[s] = 0;
+        armed[s] = 1'b0;
+        remain[s] = 17'd0;
+        reload_in[s] = 0;
+        disarm_in[s] = 0;
+        passed[s].delete();
+        passed_generation[s] = 0;
+      end
+      count = 20'd0;
+      decisions.delete();
+      answers.delete();
+      exp_stream_q.delete();
+      exp_due_q.delete();
+      held_frame = 1'b0;
+      held_sw = 1'b0;
+      held_exp = 1'b0;
+      cycle = 0;
+      record_ok = 1'b1;
+      decision_ok = 1'b1;
+      answer_ok = 1'b1;
+      once_ok = 1'b1;
+    end else begin : step
+      bit tick;
+      bit reload;
+      cycle++;
+
+      // Records against the model, for streams without an event in flight
+      record_ok = 1'b1;
+      foreach (model[s]) begin
+        if (!same(engine_record(s), (flight[s] != 0) ? prior[s] : model[s])) record_ok = 1'b0;
+        if (flight[s] != 0) flight[s]--;
+      end
+
+      // Decisions and answers, against the model in issue order
+      decision_ok = 1'b1;
+      once_ok = 1'b1;
+      if (dec_valid) begin
+        decision_t d;
+        d = decisions.pop_front();
+        decision_ok = (dec_pass == d.pass) && (dec_matched == d.matched) &&
+            (dec_enc_err == d.enc_err);
+        if (d.counted && dec_pass) begin
+          int length;
+          length = int'(cfg_hist_len[d.stream*6+:6]);
+          if (passed_generation[d.stream] != d.generation) begin
+            passed[d.stream].delete();
+            passed_generation[d.stream] = d.generation;
+          end
+          foreach (passed[d.stream][i]) if (passed[d.stream][i] == d.seq) once_ok = 1'b0;
+          passed[d.stream].push_back(d.seq);
+          for (int i = passed[d.stream].size() - 1; i >= 0; i--) begin
+            if (int'($signed(passed[d.stream][i] - d.seq)) <= -length) passed[d.stream].delete(i);
+          end
+        end
+      end
+      answer_ok = 1'b1;
+      if (sw_done) begin
+        answer_t a;
+        a = answers.pop_front();
+        answer_ok = !a.read || (sw_rdata == a.data);
+      end
+
+      // Expiries act in their stage 2 if the timer is still armed at 0
+      if (exp_due_q.size() != 0 && exp_due_q[0] == cycle) begin
+        int s;
+        s = exp_stream_q.pop_front();
+        void'(exp_due_q.pop_front());
+        prior[s]  = model[s];
+        flight[s] = 1;
+        if (armed[s] && remain[s] == 17'd0) begin
+          model[s].take_any = 1'b1;
+          model[s].hist = 32'd0;
+          model[s].cnt[FR_RC_RESETS]++;
+          generation[s]++;
+          disarm_in[s] = 2;
+        end
+      end
+
+      // The event issued in the previous cycle
+      if (held_frame) begin
+        decision_t d;
+        int s;
+        bit hit;
+        s = int'(held_data[FR_EV_STREAM_LSB+:FR_STREAM_W]);
+        hit = held_data[FR_EV_HIT];
+        d.matched = hit && (held_data[FR_EV_EPOCH_LSB+:FR_EPOCH_W] == rcv_epochs[s*2+:2]);
+        d.enc_err = d.matched && held_data[FR_EV_ENC_ERR];
+        d.stream = s;
+        d.seq = held_data[FR_EV_SEQ_LSB+:FR_SEQ_W];
+        d.counted = d.matched && !d.enc_err && held_data[FR_EV_TAGGED];
+        d.pass = !d.matched;
+        if (d.matched && !d.enc_err) begin
+          prior[s] = model[s];
+          flight[s] = 2;
+          d.pass = recover(
+            model[s],
+            int'(cfg_hist_len[s*6+:6]),
+            cfg_take_no_seq[s],
+            held_data[FR_EV_TAGGED],
+            d.seq,
+            reload
+          );
+          if (reload) begin
+            reload_in[s] = 3;
+            reload_value[s] = {1'b0, cfg_reset_ticks[s*16+:16]} + 17'd1;
+          end
+        end
+        d.generation = generation[d.stream];
+        decisions.push_back(d);
+      end
+      if (held_sw) begin
+        answer_t a;
+        int s;
+        s = int'(held_stream);
+        a.read = held_op == FR_SW_READ;
+        a.data = (held_index == 3'd7) ? {15'd0, model[s].take_any, model[s].recov} :
+            model[s].cnt[held_index];
+        answers.push_back(a);
+        if (held_op != FR_SW_READ) begin
+          prior[s]  = model[s];
+          flight[s] = 2;
+        end
+        if (held_op == FR_SW_RESET) begin
+          model[s].take_any = 1'b1;
+          model[s].hist = 32'd0;
+          model[s].cnt[FR_RC_RESETS]++;
+          generation[s]++;
+          disarm_in[s] = 3;
+          reload_in[s] = 0;
+        end else if (held_op == FR_SW_CLEAR) begin
+          foreach (model[s].cnt[i]) model[s].cnt[i] = 32'd0;
+          model[s].hist &= window(int'(cfg_hist_len[s*6+:6]));
+        end
+      end
+      if (held_exp) begin
+        exp_stream_q.push_back(int'(held_stream));
+        exp_due_q.push_back(cycle + 1);
+      end
+
+      // Timers, written three cycles after issue
+      tick  = !cfg_tick_restart && (count + 20'd1 == cfg_tick_cycles);
+      count = (cfg_tick_restart || tick) ? 20'd0 : count + 20'd1;
+      foreach (armed[s]) begin
+        if (reload_in[s] == 1) begin
+          armed[s]  = 1'b1;
+          remain[s] = reload_value[s];
+        end else if (disarm_in[s] == 1) begin
+          armed[s] = 1'b0;
+        end else if (tick && armed[s] && remain[s] != 17'd0) begin
+          remain[s]--;
+        end
+        if (reload_in[s] != 0) reload_in[s]--;
+        if (disarm_in[s] != 0) disarm_in[s]--;
+      end
+
+      // An install resets its stream after every event issued before it
+      if (inst_valid) begin
+        int s;
+        s = int'(inst_stream);
+        model[s] = reset_record();
+        prior[s] = model[s];
+        flight[s] = 0;
+        armed[s] = 1'b0;
+        reload_in[s] = 0;
+        disarm_in[s] = 0;
+        generation[s]++;
+      end
+
+      held_frame = iss_frame;
+      held_sw = iss_sw;
+      held_exp = iss_exp;
+      held_data = iss_port ? ev_b_data : ev_a_data;
+      held_op = iss_sw_op;
+      held_stream = iss_sw ? iss_sw_stream : iss_exp_stream;
+      held_index = iss_sw_index;
+    end
+  end
+
+  a_record_model :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 record_ok);
+
+  a_decision_model :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 decision_ok);
+
+  a_answer_model :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 answer_ok);
+
+  a_pass_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 once_ok);
+
+endmodule
+
+bind mms_frer_rcvy mms_frer_rcvy_model_checker u_rcvy_model_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ev_a_data       (ev_a_data),
+    .ev_b_data       (ev_b_data),
+    .iss_frame       (iss_frame),
+    .iss_port        (iss_port),
+    .iss_sw          (iss_sw),
+    .iss_exp         (iss_exp),
+    .iss_exp_stream  (iss_exp_stream),
+    .iss_sw_op       (iss_sw_op),
+    .iss_sw_stream   (iss_sw_stream),
+    .iss_sw_index    (iss_sw_index),
+    .rcv_epochs      (rcv_epochs),
+    .inst_valid      (inst_valid),
+    .inst_stream     (inst_stream),
+    .cfg_hist_len    (cfg_hist_len),
+    .cfg_reset_ticks (cfg_reset_ticks),
+    .cfg_take_no_seq (cfg_take_no_seq),
+    .cfg_tick_cycles (cfg_tick_cycles),
+    .cfg_tick_restart(cfg_tick_restart),
+    .dec_valid       (dec_valid),
+    .dec_pass        (dec_pass),
+    .dec_matched     (dec_matched),
+    .dec_enc_err     (dec_enc_err),
+    .sw_done         (sw_done),
+    .sw_rdata        (sw_rdata),
+    .rcvy_take_any_q (rcvy_take_any_q),
+    .rcvy_recov_seq_q(rcvy_recov_seq_q),
+    .rcvy_hist_q     (rcvy_hist_q),
+    .rcvy_cnt_q      (rcvy_cnt_q)
+);
+/* verilator lint_on DECLFILENAME */

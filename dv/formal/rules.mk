@@ -1,11 +1,14 @@
-# Formal proofs of the reassembly, transmit merge and gate list invariants
+# Formal proofs of the reassembly, transmit merge, gate list and recovery engine invariants
 
 FORMAL_BUILD := build/formal
 FORMAL_TASKS := hold close order once good drain pending wrap
 FORMAL_TX_TASKS := merge_words txq_order merge_fragment merge_order merge_once merge_delay
 FORMAL_GCL_TASKS := gcl_events gcl_reach
+FORMAL_RCVY_TASKS := rcvy_timing rcvy_interlock rcvy_once_bmc
+FORMAL_ISSUE_TASKS := rcvy_sw_bound rcvy_exp_bound
 FORMAL_RUNS := $(addprefix mms_asm:,$(FORMAL_TASKS)) $(addprefix mms_merge:,$(FORMAL_TX_TASKS)) \
-  $(addprefix mms_gcl:,$(FORMAL_GCL_TASKS))
+  $(addprefix mms_gcl:,$(FORMAL_GCL_TASKS)) $(addprefix mms_frer_rcvy:,$(FORMAL_RCVY_TASKS)) \
+  $(addprefix mms_frer_rcvy_issue:,$(FORMAL_ISSUE_TASKS))
 FORMAL_JOBS ?= 2
 FORMAL_TIMEOUT ?= 420
 CLEAN_DIRS += $(FORMAL_BUILD)
@@ -69,7 +72,8 @@ formal: $(FORMAL_DEFS) $(FORMAL_TX_DEFS) $(FORMAL_TX_MERGE)
 	  echo "$$result $${seconds}s" > $(FORMAL_BUILD)/$$task.result; \
 	  echo "formal $$task: $$result, $${seconds} s"' sh {}
 	@passed=0; failed=0; \
-	for task in $(FORMAL_TASKS) $(FORMAL_TX_TASKS) $(FORMAL_GCL_TASKS); do \
+	for task in $(FORMAL_TASKS) $(FORMAL_TX_TASKS) $(FORMAL_GCL_TASKS) $(FORMAL_RCVY_TASKS) \
+	  $(FORMAL_ISSUE_TASKS); do \
 	  if [ -f $(FORMAL_BUILD)/$$task.result ] && [ "$$(awk '{print $$1; exit}' $(FORMAL_BUILD)/$$task.result)" = PASS ]; then \
 	    passed=$$((passed + 1)); \
 	  else \
