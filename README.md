@@ -2,7 +2,7 @@
 
 Halloysite-MMS is an IEEE 802.3br MAC merge sublayer (Clause 99) for 1 to
 10 Gb/s Ethernet, written in Verilog-2005 for one clock of 312.5 MHz in ASAP7.
-It has two blocks, each usable alone with its own top level, file list,
+It has three blocks, each usable alone with its own top level, file list,
 specification part, testbench and results:
 
 - mms_rx, the receive block (release 1.0), takes a 32-bit XGMII-style word
@@ -14,9 +14,15 @@ specification part, testbench and results:
   for express traffic and for the hold of an IEEE 802.1Qbv gate schedule,
   appends every FCS and mCRC, runs the verify and respond processes and drives
   a 32-bit XGMII-style word stream.
+- mms_frer, the IEEE 802.1CB frame replication and elimination block (not yet
+  released), gives each host frame of a stream the next sequence number in an
+  R-TAG and sends a copy to each of two line ports, and on the receive side
+  passes the first copy of each sequence number from the two line ports to the
+  host with the vector recovery algorithm. Its streams use the formats of the
+  other two blocks, so the chip can place it between them.
 
-The chip connects the two only through the receive block's verify and respond
-pulses.
+The chip connects the receive and transmit blocks only through the receive
+block's verify and respond pulses.
 
 ```
  xgmii_rxd/rxc/rx_dv
@@ -43,6 +49,15 @@ pulses.
                           |  t2       |    |  t3, t4   |
                           +-----------+    +-----------+
  APB3 <--> mms_txregs (configuration, gate list, status, 15 counters)
+
+ s_a --> mms_frer_in (A) --8 KiB buffer A--+                      +--> m_rcv (host)
+ s_b --> mms_frer_in (B) --8 KiB buffer B--+--> mms_frer_elim ----+
+            |  events, in close order              ^ decisions
+            +--> mms_frer_rcvy (16 records, vector recovery, timers)
+            +--> mms_frer_id (recovery and generation tables, 16 entries each)
+ s_gen --> mms_frer_gen --4 KiB gen buffer--+--> mms_frer_rep (A) --> m_a
+              sequence numbers at commit    +--> mms_frer_rep (B) --> m_b
+ APB3 <--> mms_frer_regs (control, tables, stream settings, commands, counters)
 ```
 
 ## Features
@@ -88,7 +103,30 @@ Transmit block:
 - APB3 registers with the admin gate list window, status and 15 counters; the
   C header is `sw/include/mms_tx_regs.h`.
 
-The interface specification of both blocks is `doc/interface.rst`, the design
+Frame replication and elimination block:
+
+- Two line ports in the receive block's express format, each with an
+  8,192-octet store-and-forward buffer (frames packed across rows of 128 x 64
+  register files) and 32 descriptors, and drops for bad status, no room and
+  frames over 2,000 octets.
+- Null stream identification on {DA, VLAN tag present, VID} in two tables of 16
+  entries with a parallel compare, atomic installs, and install epochs so that
+  a frame looked up before an install is handled as unmatched.
+- Vector recovery (IEEE 802.1CB-2017, 7.4.3.4) for 16 streams with history
+  lengths of 2 to 32, TakeNoSequence, the seven per-stream counters, the reset
+  timer reloaded with R + 1 ticks, and stream reset and clear commands, in a
+  pipelined engine that takes one event per cycle with a per-stream interlock
+  and a reserved issue slot that bounds counter reads.
+- Passed frames to the host in close order with the R-TAG stripped and the
+  timestamp of the passed copy on every beat.
+- A 4,096-octet send buffer with 32 descriptors, sequence generation at commit
+  with the R-TAG inserted after SA or the VLAN tag, egress masks per stream and
+  DEFAULT_PORTS for unmatched frames, and a discard mode per line port that
+  keeps a dead port from holding back the other one or the host.
+- APB3 registers with tables, per-stream settings, commands and 36 counters
+  outside the engine; the C header is `sw/include/mms_frer_regs.h`.
+
+The interface specification of every block is `doc/interface.rst`, the design
 notes `doc/design.rst`, the verification plan `doc/verification_plan.rst`, the
 review results `doc/design_review.rst` and the protocol models
 `doc/protocol_model.rst`.
@@ -97,21 +135,23 @@ review results `doc/design_review.rst` and the protocol models
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both shipped builds (`rtl/mms_rx.f`, `rtl/mms_tx.f`) |
-| `make test` | unit and top-level tests of both blocks, prints `test: N passed, M failed` |
-| `make elab` | synthesis lint of both blocks: no latch, loop, undriven or multiply driven net |
-| `make mutants` | every mutation row of both blocks against its test |
-| `make formal` | SymbiYosys proofs on mms_asm, mms_merge with its buffers, and mms_gcl |
-| `make coverage` | line and branch coverage of both blocks' RTL in Verilator, and the test plans' cover points |
-| `make synth` | synthesis and timing of mms_rx at the ASAP7 slow corner; `SYN_TOP=mms_tx` for the transmit block |
-| `make pnr` | layout of mms_rx at both corners, equivalence and a gate-level test; `SYN_TOP=mms_tx` for the transmit block |
-| `make model` | the Murphi models of the fragment protocol, the transmit merge and the verify handshake |
+| `make lint` | Verilator `-Wall` and slang on the three shipped builds (`rtl/mms_rx.f`, `rtl/mms_tx.f`, `rtl/mms_frer.f`, the last with the register file's simulation model) |
+| `make test` | unit and top-level tests of the three blocks, prints `test: N passed, M failed` |
+| `make elab` | synthesis lint of the three blocks: no latch, loop, undriven or multiply driven net |
+| `make mutants` | every mutation row of the three blocks against its test |
+| `make formal` | SymbiYosys proofs on mms_asm, mms_merge with its buffers, mms_gcl and the replication block's recovery engine |
+| `make coverage` | line and branch coverage of the receive and transmit blocks' RTL in Verilator, and their test plans' cover points |
+| `make synth` | synthesis and timing of mms_rx at the ASAP7 slow corner; `SYN_TOP=mms_tx` or `SYN_TOP=mms_frer` for the other blocks |
+| `make pnr` | layout of mms_rx at both corners, equivalence and a gate-level test; `SYN_TOP=mms_tx` for the transmit block (not yet for mms_frer) |
+| `make model` | the Murphi models of the fragment protocol, the transmit merge, the verify handshake, the recovery pipeline and the replication buffers |
 
-Each block is synthesized and laid out whole, from its own layout config
-(`syn/pnr/mms_rx.mk`, `syn/pnr/mms_tx.mk`, on the shared settings of
-`syn/pnr/common.mk`) and its own constraints (`syn/mms_rx.sdc`,
+The receive and transmit blocks are synthesized and laid out whole, each from
+its own layout config (`syn/pnr/mms_rx.mk`, `syn/pnr/mms_tx.mk`, on the shared
+settings of `syn/pnr/common.mk`) and its own constraints (`syn/mms_rx.sdc`,
 `syn/mms_tx.sdc`). The layout summary is written to
-`build/pnr/<block>/<block>.summary`.
+`build/pnr/<block>/<block>.summary`. The replication and elimination block is
+synthesized whole from `syn/mms_frer.sdc`, with the register files as black
+boxes timed by their Liberty view. Its layout is not set up yet.
 
 CI runs `.ci/run`, which installs what it needs and runs lint, test, elab,
 mutants, formal and coverage. The tools behind each step, with versions, are
@@ -164,6 +204,32 @@ RTL.
 | synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +118.5 ps, 30,496 cells, 4,730 um2 | `make synth SYN_TOP=mms_tx` |
 | layout at the slow and fast corners | routed, no DRC, no negative setup or hold slack, equal to the RTL | 38,401 cells at 52% utilisation, all 39,229 nets routed, 0 DRC lines; setup +748.1 / +1,005.3 ps and hold +45.1 / +8.8 ps at the slow / fast corner; routed netlist proved equal to the RTL; gate-level smoke test from X passes with every control output known after reset | `make pnr SYN_TOP=mms_tx` |
 | protocol models of the merge and of verify and respond | no violation | 5 runs hold, up to 2,717,132 states | `make model` |
+
+## The frame replication and elimination block
+
+mms_frer has all its units (two receive ports, the tables, the recovery
+engine, the host egress, the send port, two send egresses and the register
+file), the interface specification's third part, the register header
+`sw/include/mms_frer_regs.h`, its bound checkers, protocol models,
+testbenches and mutation table. Its ID register reads 0x4D4D4601 (version
+0.1). It is not released yet: line and branch coverage, the formal proofs of
+the buffers and the unbounded once property of the engine, layout, and the
+equivalence and gate-level runs are still to be done. The figures below were measured on the current RTL.
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| receive throughput, both ports with the same tagged streams at 10 Gb/s line rate, back-to-back minimum frames | every sequence number once on m_rcv, no drop for lack of room, one beat per cycle while frames wait | 1,500 of 1,500 passed once, 0 dropped, 0 idle m_rcv cycles while a frame waited, m_rcv busy 66% | `make test-frer-rcv-throughput` |
+| send throughput, back-to-back frames of every length modulo 8 beats | s_gen one beat per cycle while there is room, each egress one beat per cycle, none dropped | 0 s_gen stall cycles with room, 0 idle cycles on m_a and m_b, tready falls once the queue fills, 800 of 800 sent on each | `make test-frer-gen-throughput` |
+| m_rcv latency, egress idle | at most 12 cycles after the last beat | 8 to 9 (8 exactly for a lone frame, 9 for 14 to 16 octets) | `make test-frer-latency` |
+| m_a and m_b latency, egress idle | at most 8 cycles after the last beat on s_gen | 6 to 8 | `make test-frer-latency` |
+| recovery reset | between R and R + 1 ticks after the last passed frame | at all 64 and all 67 prescaler phases | `make test-frer-recovery-reset`, `test-frer-recovery-reset-odd` |
+| long frames, 2,000 octets at full load with skew and single losses | no drop for lack of room | 100 of 100 passed, 0 dropped | `make test-frer-long-frames`, `test-frer-loopback-full-long` |
+| recovery counter read or stream command with one-beat frames on both ports and 16 expiries | at most 96 cycles | 66 | `make test-frer-onebeat-reads` |
+| two blocks joined through lossy paths, and through an mms_tx and mms_rx pair on each path | every host frame once and in order at the far host | all frames once and in order | `make test-frer-loopback-*`, `test-frer-system*` |
+| synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +94.3 ps, 75,620 cells (21,783 registers), 17,508 um2 | `make synth SYN_TOP=mms_frer` |
+| mutants | every row killed or proved equivalent, at most two waived | 30 of 30 killed, two of them by tests added for them, at least four rows per unit | `make mutants` |
+| formal proofs on mms_frer_rcvy | all pass | 5 of 5 jobs: decision timing and the interlock proved without a bound (abc pdr), the 74-cycle access bound and the 69-cycle expiry bound by k-induction at depth 4, no sequence number passed twice as a bounded check of 16 cycles; the records against a shadow in issue order are proved without a bound (k-induction at depth 5) only outside CI, in about 6 minutes | `make formal` |
+| protocol models | no violation, each design rule shown necessary | 11 runs hold (the largest 6,675,742 states), 14 counterexamples reproduced with a rule removed | `make model`, `make model-cex` |
 
 ## Known issues
 
@@ -226,3 +292,33 @@ Transmit block:
   bound. The fragment sizes, octet order and once, the express delay and the
   gate events are bounded checks (18 to 30 cycles) on copies with the
   60-octet figures scaled to 12, and rest on simulation beyond that.
+
+Frame replication and elimination block:
+
+- Not released: line and branch coverage of its RTL, proofs on the buffers,
+  layout with the twenty register-file macros, and the gate-level and
+  equivalence runs are not done yet. At over 75,000 cells the block is past
+  the size that the layout flow takes whole.
+- The engine's once property is a bounded check of 16 cycles (at most four
+  events of a stream), and its record proof runs outside CI, because it takes
+  about 6 minutes.
+- A send egress sends one beat per cycle with no idle cycle between frames
+  only while the frames it reaches all go to the same ports. With A-only and
+  B-only frames interleaved it can idle, because it reads rows that hold only
+  one of its beats and passes over the other port's descriptors one per cycle.
+- The install epoch has two bits, so a frame that was looked up before four
+  installs of its entry, and is still in a port, is handled as a frame of the
+  new stream. The specification states this limit.
+- After a reset of a stream, LOST counts the empty history positions behind its
+  first frame as lost, as the vector recovery algorithm in the specification
+  is written. That rule was not checked against the text of IEEE 802.1CB-2017,
+  which is not on this machine.
+- The m_rcv latency bound holds only when no command, counter read or timer
+  expiry of the frame's own stream is applied near its close. Each one can add
+  up to 3 cycles, as the specification states.
+- The testbench's check of `s_gen_tready` allows a send egress to read 8 beats
+  ahead, where the specification allows 12, and `test-frer-gen-full` takes the
+  send buffer's write position as beat 0 after reset, which the specification
+  does not state.
+- The testbench takes over three minutes to build in Verilator, which the
+  coverage step will need.
