@@ -290,3 +290,41 @@ behaviour at the ports, or is stated in the specification.
    * - After an egress leaves discard mode it goes on skipping, with nothing read or sent, every frame committed up to the exit edge, for at most 33 cycles.
      - Frames committed before discard mode began could still wait in the descriptor queue at the exit and were sent, however long before they had ended. The rule is now exact at the exit edge.
      - ``test-frer-discard-a``, ``-b``, ``test-frer-discard-commit``, ``-0``, ``test-frer-random-discard-1``, ``-2``, the rep checker's bound on the walk
+
+Review of the changes
+=====================
+
+The five changes above were read by one reviewer who had only the
+requirements, the plan and the changes, and who worked cases through them by
+hand. Five findings came back. The design already met three of them, because
+the units had settled the case while they were written, and the table says
+how. The other two are limits that the specification states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - failing case
+     - severity
+     - fix or reason for none
+     - covered by
+   * - With 31 send descriptors in use and m_a stalled, one-beat host frames close at four edges in a row. A registered tready computed from descriptors in use lets all four in, because the first one commits two edges after its last beat, and three find no descriptor.
+     - high
+     - None needed. ``s_gen_tready`` counts the frames that have closed but are not committed yet with those in use, so it falls after the frame that takes the last descriptor.
+     - ``test-frer-gen-descriptors`` (40 one-beat frames with m_a stalled, tready checked in every cycle against the descriptors and beats left), ``test-frer-gen-throughput``
+   * - A host frame of 5,000 octets arrives on an empty send buffer. If a frame already known to be dropped went on being stored, the buffer would fill at beat 1,024, tready would fall, and no descriptor would ever release space.
+     - high
+     - None needed. A frame being dropped stops being stored, as the specification states, and is rewound at its last beat.
+     - ``test-frer-gen-length`` (a 6,000-octet host frame), ``test-frer-oversize`` (an 8,000-octet frame on s_a behind three kept frames)
+   * - Four installs of one entry within eight cycles while a 2,000-octet frame looked up before them is still arriving. Its epoch matches again, and the frame is applied to the new stream, moving RecovSeqNum so that the new stream's frames are rogue until a reset.
+     - medium
+     - Not fixed. The two-bit epoch is a stated limit of the specification (Installs) and a known issue.
+     - ``test-frer-epoch-wrap`` (the record reset by every install), ``make model`` run ``frer_rcvy_epoch_limit``
+   * - A timer expiry waits for its slot when an install of its stream completes, and then resets the fresh stream because its count is still 0.
+     - low
+     - None needed. The install disarms the stream's timer, and an expiry acts only if its stream is armed with 0 remaining when it is in stage 2.
+     - ``test-frer-install-reload`` (installs 0 to 12 edges after a pass), ``test-frer-expiry-recheck``, ``make model`` (installs and expiries in the recovery model's runs)
+   * - A send commit and an install of its stream at the same edge, with GenSeqNum written by both.
+     - low
+     - None needed. The install wins and the committing frame keeps the old stream's number, as the specification states.
+     - ``test-frer-registers`` (installs at and after a commit), ``test-frer-install-edges-gen``

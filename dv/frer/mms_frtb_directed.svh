@@ -1033,6 +1033,9 @@ task automatic dir_gen_length();
   f = dir_unmatched(3000);
   send_gen(f);
   errors += 3;
+  // longer than the whole send buffer, so it must stop being stored
+  send_gen(dir_unmatched(6000));
+  errors += 1;
   for (int length = 1; length <= 4; length++) send_gen(new_raw(length));
   send_gen(dir_host(0, 64));
   dir_drain();

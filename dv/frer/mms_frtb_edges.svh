@@ -289,11 +289,37 @@ task automatic edges_short_unmatched();
   edges_check_record(15, 0, "after the 14- and 15-octet frames");
 endtask
 
+// Descriptors of the send buffer run out before its beats. With m_a stopped
+// for less than STALL_CYCLES, 40 one-beat frames follow each other on s_gen.
+// Only 32 descriptors exist, and a frame is committed two edges after its
+// last beat, so s_gen_tready must fall while the last frames still wait to
+// commit. The bench checks s_gen_tready in every cycle against the
+// descriptors and beats that the release rules leave, and the scoreboard
+// checks that all 40 frames leave m_a in order once it takes beats again.
+task automatic edges_gen_descriptors();
+  int low_cycles = 0;
+  longint start;
+  u_sink_a.hold_low = 1;
+  wait_cycles(4);
+  for (int i = 0; i < 40; i++) send_gen(edges_gen_frame(1));
+  start = cycle;
+  while (cycle - start < 400) begin
+    @(negedge clk);
+    if (s_gen_tready !== 1'b1) low_cycles++;
+  end
+  check(low_cycles > 0, "s_gen_tready fell with 32 one-beat frames stored");
+  check(!u_src_gen.idle(), "s_gen still holds frames while the descriptors are in use");
+  u_sink_a.hold_low = 0;
+  wait_idle();
+  check(u_src_gen.idle(), "s_gen took all 40 frames once m_a took beats again");
+endtask
+
 task automatic run_edges(input string name, output bit found);
   found = 1;
   case (name)
     "gen_full": edges_gen_full();
     "short_unmatched": edges_short_unmatched();
+    "gen_descriptors": edges_gen_descriptors();
     default: found = 0;
   endcase
 endtask

@@ -210,11 +210,12 @@ RTL.
 mms_frer has all its units (two receive ports, the tables, the recovery
 engine, the host egress, the send port, two send egresses and the register
 file), the interface specification's third part, the register header
-`sw/include/mms_frer_regs.h`, its bound checkers, protocol models,
-testbenches and mutation table. Its ID register reads 0x4D4D4601 (version
-0.1). It is not released yet: line and branch coverage, the formal proofs of
-the buffers and the unbounded once property of the engine, layout, and the
-equivalence and gate-level runs are still to be done. The figures below were measured on the current RTL.
+`sw/include/mms_frer_regs.h`, its bound checkers, protocol models, testbenches
+and mutation table. Its ID register reads 0x4D4D4601 (version 0.1). It is not
+released yet: line and branch coverage, the formal proofs of the buffers and
+the unbounded once property of the engine, layout, and the equivalence and
+gate-level runs are still to be done. The figures below were measured on the
+current RTL.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
