@@ -887,6 +887,9 @@ the check that no expected frame is left.
    * - ``test-frer-gen-full``
      - with ``m_a`` stopped and discard mode off, a first host frame of each length from 1 to 16 beats and then 64-beat frames until the send buffer is full, with a filler frame first where needed so that the second frame starts in the upper half of a row
      - ``s_gen_tready`` in every cycle against the room the release rules allow, exactly 1,024 beats held once tready stays low, and every frame on ``m_a`` after the restart
+   * - ``test-frer-gen-descriptors``
+     - with ``m_a`` stopped for less than ``STALL_CYCLES``, 40 one-beat host frames back to back, so that the 32 descriptors run out while frames still wait to commit
+     - ``s_gen_tready`` in every cycle against the descriptors and beats the release rules allow, tready low while the descriptors are in use, and all 40 frames on ``m_a`` in order after the restart
    * - ``test-frer-short-unmatched``
      - frames of 1 to 13 octets on both ports with and without a matching DA prefix, some with bad status or with 0xF1 or 0x81 at octet 12, then 14- and 15-octet untagged frames of a stream, two of them with 0x8100 at octets 12 and 13
      - the short frames pass unmatched and touch no record, counts worked out in the test, and the 14- and 15-octet frames discarded as tagless
