@@ -229,7 +229,7 @@ current RTL.
 | two blocks joined through lossy paths, and through an mms_tx and mms_rx pair on each path | every host frame once and in order at the far host | all frames once and in order | `make test-frer-loopback-*`, `test-frer-system*` |
 | synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +94.3 ps, 75,620 cells (21,783 registers), 17,508 um2 | `make synth SYN_TOP=mms_frer` |
 | mutants | every row killed or proved equivalent, at most two waived | 30 of 30 killed, two of them by tests added for them, at least four rows per unit | `make mutants` |
-| formal proofs on mms_frer_rcvy | all pass | 5 of 5 jobs: decision timing and the interlock proved without a bound (abc pdr), the 74-cycle access bound and the 69-cycle expiry bound by k-induction at depth 4, no sequence number passed twice as a bounded check of 16 cycles; the records against a shadow in issue order are proved without a bound (k-induction at depth 5) only outside CI, in about 6 minutes | `make formal` |
+| formal proofs on mms_frer_rcvy | all pass | 5 of 5 jobs: decision timing and the interlock proved without a bound (abc pdr), the 74-cycle access bound and the 69-cycle expiry bound by k-induction at depth 4, no sequence number passed twice as a bounded check of 16 cycles; the records against a shadow in issue order are proved without a bound (k-induction at depth 5) outside CI, in about 6 minutes | `make formal`, and `make formal FORMAL_RCVY_TASKS=rcvy_record` for the records |
 | protocol models | no violation, each design rule shown necessary | 11 runs hold (the largest 6,675,742 states), 14 counterexamples reproduced with a rule removed | `make model`, `make model-cex` |
 
 ## Known issues
