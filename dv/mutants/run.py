@@ -10,7 +10,6 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
-MACRO_MODELS = ["dv/models/fakeregfile_128x64.v"]
 EQUIV_DIR = "dv/mutants/equiv"
 WORK = "build/mutants"
 MAX_WAIVED = 2
@@ -63,8 +62,7 @@ def make(tree, targets, log_path, limit=None):
 
 def elaborates(tree, options):
     # Macro simulation models stand outside rtl/, so the block's file list names none of them
-    models = [argument for path in MACRO_MODELS if os.path.exists(os.path.join(tree, path))
-              for argument in ("-v", path)]
+    models = [argument for path in options.macro_models for argument in ("-v", path)]
     result = subprocess.run(["slang", "-f", "rtl/%s.f" % options.top] + models + ["--top", options.top, "-q"],
                             cwd=tree, capture_output=True, text=True)
     return result.returncode == 0, " ".join((result.stdout + result.stderr).split())[:160]
@@ -188,6 +186,13 @@ def main():
     if not block:
         sys.exit("run: a table is named mutants.tsv or mutants_<block>.tsv")
     options.work = os.path.join(WORK, (block.group(1) or "_")[1:])
+    # The Makefile's list of macro models, which lint reads as library files too
+    models = subprocess.run(["make", "-s", "--no-print-directory", "--eval",
+                             "print-macro-models: ; @echo $(MACRO_MODELS)", "print-macro-models"],
+                            capture_output=True, text=True)
+    if models.returncode != 0:
+        sys.exit("run: the Makefile does not give its macro models")
+    options.macro_models = models.stdout.split()
     lines, columns, rows = read_table(options.table)
     added, waivers = (read_pairs(os.path.join(folder, name.replace("mutants", kind))) for kind in ("added_tests", "waivers"))
     rows = [(index, row) for index, row in rows if (not options.units.split() or row["unit"] in options.units.split())
