@@ -1642,10 +1642,64 @@ taken by an earlier event takes effect in the next cycle that is free. Events
 of the old list at or after the switch time never take effect. ``HOLD`` counts
 every rise of hold.
 
-``ptp_time`` may jump. After a jump back, the next event waits until
-``ptp_time`` reaches it again. After a jump forward, the events passed take
-effect one after another in time order, at least one every 20 cycles, until
-the engine has caught up, and the list runs on time from then on.
+Time steps
+----------
+
+The engine compares each sample of ``ptp_time`` with the sample of the cycle
+before, taking both as one number of nanoseconds (seconds x 10^9 plus
+nanoseconds). The difference is the *step* of that cycle. Normally the clock
+advances by a few nanoseconds each cycle, and a step of 0 to 12 ns changes
+nothing. A step back or forward of at most 1,000 ns is *small*. After a small
+step back, the next event waits until ``ptp_time`` reaches it again. After a
+small step forward, the events passed take effect one after another in time
+order, at least one every 20 cycles, until the engine has caught up, and the
+list runs on time from then on.
+
+A step of more than 1,000 ns in either direction is a *time jump*. Let j be the
+cycle of the jump (its sample is the first one that lies more than 1,000 ns
+away from the sample of cycle j - 1) and now_j that sample. While
+``GATE_EN`` is 1, a jump restarts the schedule from the new time instead of
+replaying or waiting for events:
+
+- ``TIME_JUMPS`` counts the jump.
+- No event of the operating list whose cycle t lies at or after j takes
+  effect. From cycle j + 3, ``gate_states`` is ``ADMIN_GATE_STATES`` and hold
+  is low, as with no list running, and ``STATUS.RESTART`` is 1 until the
+  restart below takes effect.
+- If a commit is pending, its switch time is computed again with now = now_j
+  by the rule of a commit (the admin base time when it lies past now_j +
+  2,000 ns, or else the first base + N x cycle time past that point), and the
+  commit switches at that time as usual, with its bank toggle and copy-back.
+- Otherwise, if a list was operating, it restarts at the restart time S, the
+  first time of the form ``OPER_BASE`` + N x ``OPER_CYCLE_TIME`` (N any
+  integer, negative after a jump back past the base) that lies past now_j +
+  2,000 ns. At the first cycle t whose sample is at or past S, list cycle 0
+  starts again with entry 0, exactly as at a switch: from cycle t + 3,
+  ``gate_states`` and hold follow entry 0, ``STATUS.ENTRY`` is 0 and
+  ``STATUS.RESTART`` is 0, and ``OPER_BASE_NS`` and ``OPER_BASE_SEC`` show S.
+  The bank, ``OPER_CYCLE_TIME``, ``OPER_LIST_LEN`` and the admin list do not
+  change, and no copy-back runs.
+- Otherwise (no list operating and no commit pending) only the count is made.
+
+A restart therefore takes effect no later than the first sample at or past
+now_j + 2,000 ns + ``OPER_CYCLE_TIME``, plus 3 cycles. The switch time of a
+commit that was pending at the jump follows the commit rule, so a base time
+that lies past now_j + 2,000 ns is kept however far ahead it is.
+
+Example. A list of 8 entries with a cycle time of 250,000 ns runs from
+``OPER_BASE`` = {100 s, 0 ns}. At now_j = {101 s, 300,000,500 ns} time steps back
+by 1 s to {100 s, 300,000,500 ns}. The engine stops the list, shows
+``ADMIN_GATE_STATES`` with hold low from cycle j + 3, and takes S as the first
+multiple of 250,000 ns from the base past {100 s, 300,002,500 ns}, that is
+{100 s, 300,250,000 ns}, about 78,000 cycles later. A step forward by 1 s from
+the same list fires none of the 32,000 passed events and restarts the same way
+at most 252,000 ns after the jump.
+
+A second jump before the restart takes effect computes S again from its own
+now_j. A commit accepted while ``STATUS.RESTART`` is 1 replaces the restart,
+and the list shows ``ADMIN_GATE_STATES`` with hold low until the commit
+switches. Clearing ``GATE_EN`` drops a restart along with the list. A copy-back
+that is running when a jump comes completes as usual.
 
 Gate disable
 ------------
@@ -1711,7 +1765,7 @@ count and flag of a refused commit.
      - ``STATUS``
      - RO, W1C
      - see fields
-     - bits 2:0 ``VSTAT``, bit 3 ``P_ACTIVE``, bit 4 ``HOLD``, bit 5 ``LINK_UP``, bit 6 ``PENDING``, bit 7 ``CONFIG_ERR`` (W1C), bit 8 ``OPER_BANK``, bits 13:9 ``ENTRY``, bit 14 ``COPY_BUSY``
+     - bits 2:0 ``VSTAT``, bit 3 ``P_ACTIVE``, bit 4 ``HOLD``, bit 5 ``LINK_UP``, bit 6 ``PENDING``, bit 7 ``CONFIG_ERR`` (W1C), bit 8 ``OPER_BANK``, bits 13:9 ``ENTRY``, bit 14 ``COPY_BUSY``, bit 15 ``RESTART``
    * - 0x01C
      - ``HOLD_ADVANCE``
      - RO
@@ -1904,6 +1958,10 @@ commit, and never before the decision step of that mPacket's W0.
      - 0x138
      - ``PRE_ABANDONED``
      - preemptable frames abandoned at link loss
+   * - 15
+     - 0x13C
+     - ``TIME_JUMPS``
+     - time jumps of ``ptp_time`` seen while ``GATE_EN`` is 1
 
 A frame counts once in exactly one of ``EXP_FRAMES``, ``PRE_WHOLE`` and
 ``PRE_PREEMPTED`` when its W0 went out. A frame dropped at its first beat
@@ -1999,6 +2057,16 @@ Where requests meet
      - from cycle w + 3 on, ``gate_states`` is ``ADMIN_GATE_STATES`` and hold is low, whatever the event did
    * - commit in the cycle of a gate event of the operating list
      - independent, the event takes effect and the commit becomes pending
+   * - time jump while a commit is pending, its switch time known or still being computed
+     - the switch time is computed again from the jump's sample. The operating list stops from cycle j + 3
+   * - commit accepted at edge w and a time jump in cycle j = w or w + 1
+     - the commit's switch time is computed from its own sample, which already lies past the jump. The operating list stops from cycle j + 3
+   * - time jump during the copy-back
+     - the copy completes. The operating list restarts at S without another copy
+   * - commit while ``STATUS.RESTART`` is 1
+     - accepted. The restart is dropped and the commit switches at its own switch time
+   * - time jump in the cycle of a gate event
+     - an event whose cycle t is j - 1 or earlier takes effect, one whose cycle t is j or later does not
    * - a frame dropped at its first beat and an mPacket of another kind at one boundary
      - the drop takes no line word. The other mPacket starts in the same step or the next one (order free)
    * - counter clear and a counter event in the same cycle
