@@ -1647,7 +1647,7 @@ Time steps
 
 The engine compares each sample of ``ptp_time`` with the sample of the cycle
 before, taking both as one number of nanoseconds (seconds x 10^9 plus
-nanoseconds). The difference is the *step* of that cycle. Normally the clock
+nanoseconds, with the seconds modulo 2^32). The difference is the *step* of that cycle. Normally the clock
 advances by a few nanoseconds each cycle, and a step of 0 to 12 ns changes
 nothing. A step back or forward of at most 1,000 ns is *small*. After a small
 step back, the next event waits until ``ptp_time`` reaches it again. After a
@@ -1662,18 +1662,20 @@ away from the sample of cycle j - 1) and now_j that sample. While
 replaying or waiting for events:
 
 - ``TIME_JUMPS`` counts the jump.
-- No event of the operating list whose cycle t lies at or after j takes
-  effect. From cycle j + 3, ``gate_states`` is ``ADMIN_GATE_STATES`` and hold
-  is low, as with no list running, and ``STATUS.RESTART`` is 1 until the
-  restart below takes effect.
+- An event of the operating list takes effect only if its cycle t lies
+  before j and it would appear in cycle j + 2 or earlier. From cycle j + 3,
+  ``gate_states`` is ``ADMIN_GATE_STATES`` and hold is low, as with no list
+  running.
 - If a commit is pending, its switch time is computed again with now = now_j
   by the rule of a commit (the admin base time when it lies past now_j +
   2,000 ns, or else the first base + N x cycle time past that point), and the
   commit switches at that time as usual, with its bank toggle and copy-back.
+  ``STATUS.PENDING`` stays 1 and ``STATUS.RESTART`` stays 0.
 - Otherwise, if a list was operating, it restarts at the restart time S, the
   first time of the form ``OPER_BASE`` + N x ``OPER_CYCLE_TIME`` (N any
   integer, negative after a jump back past the base) that lies past now_j +
-  2,000 ns. At the first cycle t whose sample is at or past S, list cycle 0
+  2,000 ns. ``STATUS.RESTART`` is 1 from cycle j + 3 until the restart takes
+  effect. At the first cycle t whose sample is at or past S, list cycle 0
   starts again with entry 0, exactly as at a switch: from cycle t + 3,
   ``gate_states`` and hold follow entry 0, ``STATUS.ENTRY`` is 0 and
   ``STATUS.RESTART`` is 0, and ``OPER_BASE_NS`` and ``OPER_BASE_SEC`` show S.
@@ -1682,7 +1684,10 @@ replaying or waiting for events:
 - Otherwise (no list operating and no commit pending) only the count is made.
 
 A restart therefore takes effect no later than the first sample at or past
-now_j + 2,000 ns + ``OPER_CYCLE_TIME``, plus 3 cycles. The switch time of a
+now_j + 2,000 ns + ``OPER_CYCLE_TIME``, plus 3 cycles. The restart time, like
+the switch time of a commit, is known 91 cycles after the jump. Should
+``ptp_time`` pass it before then (only through further small steps forward),
+the restart takes effect at once when it is known. The switch time of a
 commit that was pending at the jump follows the commit rule, so a base time
 that lies past now_j + 2,000 ns is kept however far ahead it is.
 
@@ -1696,9 +1701,9 @@ the same list fires none of the 32,000 passed events and restarts the same way
 at most 252,000 ns after the jump.
 
 A second jump before the restart takes effect computes S again from its own
-now_j. A commit accepted while ``STATUS.RESTART`` is 1 replaces the restart,
-and the list shows ``ADMIN_GATE_STATES`` with hold low until the commit
-switches. Clearing ``GATE_EN`` drops a restart along with the list. A copy-back
+now_j. A commit accepted while ``STATUS.RESTART`` is 1 replaces the restart:
+``RESTART`` falls as ``PENDING`` rises, and the block shows
+``ADMIN_GATE_STATES`` with hold low until the commit switches. Clearing ``GATE_EN`` drops a restart along with the list. A copy-back
 that is running when a jump comes completes as usual.
 
 Gate disable
@@ -1825,7 +1830,7 @@ count and flag of a refused commit.
      - counter i
      - RO
      - 0
-     - see Counters, i = 0 to 14
+     - see Counters, i = 0 to 15
    * - 0x200 + 8i
      - admin entry i, word 0
      - RW
@@ -1887,8 +1892,8 @@ Every counter is 32 bits, read-only, and wraps. Writing 1 to ``CMD`` bit 0
 clears them all at the edge that completes the write. Events in the same cycle
 as the clear are counted after it. A counter shows its event no later than 16
 cycles after the PHY has taken the last word of the mPacket concerned (its
-terminate word), after the drop of a frame, the rise of hold or the refused
-commit, and never before the decision step of that mPacket's W0.
+terminate word), after the drop of a frame, the rise of hold, the refused
+commit or the cycle of a time jump, and never before the decision step of that mPacket's W0.
 
 .. list-table::
    :header-rows: 1
@@ -2066,7 +2071,7 @@ Where requests meet
    * - commit while ``STATUS.RESTART`` is 1
      - accepted. The restart is dropped and the commit switches at its own switch time
    * - time jump in the cycle of a gate event
-     - an event whose cycle t is j - 1 or earlier takes effect, one whose cycle t is j or later does not
+     - an event that would appear in cycle j + 2 or earlier takes effect. One whose cycle t is j or later, or that would appear in cycle j + 3 or later, does not
    * - a frame dropped at its first beat and an mPacket of another kind at one boundary
      - the drop takes no line word. The other mPacket starts in the same step or the next one (order free)
    * - counter clear and a counter event in the same cycle
