@@ -1665,23 +1665,23 @@ replaying or waiting for events:
 - An event of the operating list takes effect only if its cycle t lies
   before j and it would appear in cycle j + 2 or earlier. From cycle j + 3,
   ``gate_states`` is ``ADMIN_GATE_STATES`` and hold is low, as with no list
-  running.
+  running. If a list was operating or a commit was pending, ``STATUS.RESTART``
+  is 1 from cycle j + 3 until the switch or restart below takes effect.
 - If a commit is pending, its switch time is computed again with now = now_j
   by the rule of a commit (the admin base time when it lies past now_j +
   2,000 ns, or else the first base + N x cycle time past that point), and the
   commit switches at that time as usual, with its bank toggle and copy-back.
-  ``STATUS.PENDING`` stays 1 and ``STATUS.RESTART`` stays 0.
 - Otherwise, if a list was operating, it restarts at the restart time S, the
   first time of the form ``OPER_BASE`` + N x ``OPER_CYCLE_TIME`` (N any
   integer, negative after a jump back past the base) that lies past now_j +
-  2,000 ns. ``STATUS.RESTART`` is 1 from cycle j + 3 until the restart takes
-  effect. At the first cycle t whose sample is at or past S, list cycle 0
+  2,000 ns. At the first cycle t whose sample is at or past S, list cycle 0
   starts again with entry 0, exactly as at a switch: from cycle t + 3,
   ``gate_states`` and hold follow entry 0, ``STATUS.ENTRY`` is 0 and
   ``STATUS.RESTART`` is 0, and ``OPER_BASE_NS`` and ``OPER_BASE_SEC`` show S.
   The bank, ``OPER_CYCLE_TIME``, ``OPER_LIST_LEN`` and the admin list do not
   change, and no copy-back runs.
-- Otherwise (no list operating and no commit pending) only the count is made.
+- Otherwise (no list operating and no commit pending) only the count is made,
+  and ``STATUS.RESTART`` stays 0.
 
 A restart therefore takes effect no later than the first sample at or past
 now_j + 2,000 ns + ``OPER_CYCLE_TIME``, plus 3 cycles. The restart time, like
@@ -1701,9 +1701,9 @@ the same list fires none of the 32,000 passed events and restarts the same way
 at most 252,000 ns after the jump.
 
 A second jump before the restart takes effect computes S again from its own
-now_j. A commit accepted while ``STATUS.RESTART`` is 1 replaces the restart:
-``RESTART`` falls as ``PENDING`` rises, and the block shows
-``ADMIN_GATE_STATES`` with hold low until the commit switches. Clearing ``GATE_EN`` drops a restart along with the list. A copy-back
+now_j. A commit accepted while ``STATUS.RESTART`` is 1 replaces the restart.
+``RESTART`` stays 1 and the block shows ``ADMIN_GATE_STATES`` with hold low
+until the commit switches. Clearing ``GATE_EN`` drops a restart along with the list. A copy-back
 that is running when a jump comes completes as usual.
 
 Gate disable
