@@ -1918,7 +1918,7 @@ commit or the cycle of a time jump, and never before the decision step of that m
    * - 3
      - 0x10C
      - ``FRAG``
-     - continuation mPackets (aMACMergeFragCountTx)
+     - continuation mPackets (aMACMergeFragCountTx), one whose W1 was replaced by the error end at link loss included
    * - 4
      - 0x110
      - ``HOLD``
