@@ -1685,9 +1685,10 @@ replaying or waiting for events:
 
 A restart therefore takes effect no later than the first sample at or past
 now_j + 2,000 ns + ``OPER_CYCLE_TIME``, plus 3 cycles. The restart time, like
-the switch time of a commit, is known 91 cycles after the jump. Should
-``ptp_time`` pass it before then (only through further small steps forward),
-the restart takes effect at once when it is known. The switch time of a
+the switch time of a commit, is known at most 94 cycles after the jump.
+Should ``ptp_time`` pass it before then (only through further small steps
+forward), the restart takes effect at once when it is known, no later than
+cycle j + 99. The switch time of a
 commit that was pending at the jump follows the commit rule, so a base time
 that lies past now_j + 2,000 ns is kept however far ahead it is.
 
