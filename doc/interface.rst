@@ -1646,66 +1646,82 @@ Time steps
 ----------
 
 The engine compares each sample of ``ptp_time`` with the sample of the cycle
-before, taking both as one number of nanoseconds (seconds x 10^9 plus
-nanoseconds, with the seconds modulo 2^32). The difference is the *step* of that cycle. Normally the clock
-advances by a few nanoseconds each cycle, and a step of 0 to 12 ns changes
-nothing. A step back or forward of at most 1,000 ns is *small*. After a small
-step back, the next event waits until ``ptp_time`` reaches it again. After a
-small step forward, the events passed take effect one after another in time
-order, at least one every 20 cycles, until the engine has caught up, and the
-list runs on time from then on.
+before. Both are taken as one number of nanoseconds (seconds x 10^9 plus
+nanoseconds), and the difference, taken modulo 2^32 x 10^9 ns so that the
+seconds may wrap, is the *step* of that cycle. Normally the clock advances by
+a few nanoseconds each cycle, and a step of 0 to 12 ns changes nothing. A step
+back or forward of at most 1,000 ns is *small*. After a small step back, the
+next event waits until ``ptp_time`` reaches it again. After a small step
+forward, the events passed take effect one after another in time order, at
+least one every 20 cycles, until the engine has caught up, and the list runs
+on time from then on.
 
 A step of more than 1,000 ns in either direction is a *time jump*. Let j be the
 cycle of the jump (its sample is the first one that lies more than 1,000 ns
-away from the sample of cycle j - 1) and now_j that sample. While
-``GATE_EN`` is 1, a jump restarts the schedule from the new time instead of
+away from the sample of cycle j - 1) and now_j that sample. A jump in a cycle
+in which ``GATE_EN`` is 1 restarts the schedule from the new time instead of
 replaying or waiting for events:
 
 - ``TIME_JUMPS`` counts the jump.
-- An event of the operating list takes effect only if its cycle t lies
-  before j and it would appear in cycle j + 2 or earlier. From cycle j + 3,
-  ``gate_states`` is ``ADMIN_GATE_STATES`` and hold is low, as with no list
-  running. If a list was operating or a commit was pending, ``STATUS.RESTART``
-  is 1 from cycle j + 3 until the switch or restart below takes effect.
+- An event of the operating list, or a switch, takes effect only if its cycle
+  t lies before j and it would appear in cycle j + 2 or earlier. From cycle
+  j + 3, ``gate_states`` is ``ADMIN_GATE_STATES`` and hold is low, as with no
+  list running, and ``STATUS.ENTRY`` keeps its value.
+- If a list was operating (or waiting for an earlier restart), it restarts at
+  the restart time S, the first time of the form ``OPER_BASE`` + N x
+  ``OPER_CYCLE_TIME`` (N any integer, negative after a jump back past the
+  base) that lies past now_j + 2,000 ns. ``STATUS.RESTART`` is 1 from cycle
+  j + 3 until the restart takes effect. At the first cycle t whose sample is
+  at or past S, list cycle 0 starts again with entry 0, exactly as at a
+  switch: from cycle t + 3, ``gate_states`` and hold follow entry 0,
+  ``STATUS.ENTRY`` is 0 and ``STATUS.RESTART`` is 0, and ``OPER_BASE_NS`` and
+  ``OPER_BASE_SEC`` show S. The bank, ``OPER_CYCLE_TIME``, ``OPER_LIST_LEN``
+  and the admin list do not change, and no copy-back runs. Hold starts low at
+  the restart, as at any switch, and an entry 0 with Set-And-Hold-MAC sets it.
 - If a commit is pending, its switch time is computed again with now = now_j
   by the rule of a commit (the admin base time when it lies past now_j +
-  2,000 ns, or else the first base + N x cycle time past that point), and the
-  commit switches at that time as usual, with its bank toggle and copy-back.
-- Otherwise, if a list was operating, it restarts at the restart time S, the
-  first time of the form ``OPER_BASE`` + N x ``OPER_CYCLE_TIME`` (N any
-  integer, negative after a jump back past the base) that lies past now_j +
-  2,000 ns. At the first cycle t whose sample is at or past S, list cycle 0
-  starts again with entry 0, exactly as at a switch: from cycle t + 3,
-  ``gate_states`` and hold follow entry 0, ``STATUS.ENTRY`` is 0 and
-  ``STATUS.RESTART`` is 0, and ``OPER_BASE_NS`` and ``OPER_BASE_SEC`` show S.
-  The bank, ``OPER_CYCLE_TIME``, ``OPER_LIST_LEN`` and the admin list do not
-  change, and no copy-back runs.
-- Otherwise (no list operating and no commit pending) only the count is made,
-  and ``STATUS.RESTART`` stays 0.
+  2,000 ns, or else the first base + N x cycle time past that point). The
+  commit stays pending and switches at that time as usual, with its bank
+  toggle and copy-back. A restarted list runs until then, as any operating
+  list does until a switch. A switch time at or before S ends the wait
+  instead: the restart is dropped and ``RESTART`` falls at the switch.
+- With no list operating and no commit pending only the count is made, and
+  ``RESTART`` stays 0.
 
-A restart therefore takes effect no later than the first sample at or past
-now_j + 2,000 ns + ``OPER_CYCLE_TIME``, plus 3 cycles. The restart time, like
-the switch time of a commit, is known at most 94 cycles after the jump.
-Should ``ptp_time`` pass it before then (only through further small steps
-forward), the restart takes effect at once when it is known, no later than
-cycle j + 99. The switch time of a
-commit that was pending at the jump follows the commit rule, so a base time
-that lies past now_j + 2,000 ns is kept however far ahead it is.
+The restart time is known at most 94 cycles after the jump, and the switch
+time of a pending commit at most 94 cycles after that. Should ``ptp_time``
+pass either time before it is known (only through further small steps
+forward), it takes effect at once when it is known, and its states show no
+later than cycle j + 99 for the restart and j + 193 for the switch.
+
+The restart bound follows. ``gate_states`` and hold follow entry 0 again from
+3 cycles after the first sample at or past now_j + 2,000 ns +
+``OPER_CYCLE_TIME`` at the latest. Until then the gates stand at
+``ADMIN_GATE_STATES`` with hold low, so a jump costs up to one cycle time plus
+2,000 ns of schedule, however far time moved. The switch of a commit that was
+pending at the jump follows the commit rule, so a base time that lies past
+now_j + 2,000 ns is kept however far ahead it is, and the restarted list runs
+until it.
 
 Example. A list of 8 entries with a cycle time of 250,000 ns runs from
-``OPER_BASE`` = {100 s, 0 ns}. At now_j = {101 s, 300,000,500 ns} time steps back
-by 1 s to {100 s, 300,000,500 ns}. The engine stops the list, shows
-``ADMIN_GATE_STATES`` with hold low from cycle j + 3, and takes S as the first
-multiple of 250,000 ns from the base past {100 s, 300,002,500 ns}, that is
-{100 s, 300,250,000 ns}, about 78,000 cycles later. A step forward by 1 s from
-the same list fires none of the 32,000 passed events and restarts the same way
-at most 252,000 ns after the jump.
+``OPER_BASE`` = {100 s, 0 ns}. Time steps back by 1 s from
+{101 s, 300,000,500 ns} to now_j = {100 s, 300,000,500 ns}. The engine stops
+the list, shows ``ADMIN_GATE_STATES`` with hold low from cycle j + 3, and takes
+S as the first multiple of 250,000 ns from the base past
+{100 s, 300,002,500 ns}, that is {100 s, 300,250,000 ns}, about 78,000 cycles
+later. A step forward by 1 s from the same list fires none of the 32,000
+passed events and restarts the same way, at most 252,000 ns after the jump.
+With a base of {100 s, 0 ns} and a cycle time of 300,000 ns, a jump back to
+now_j = {99 s, 999,000,000 ns} gives S = {99 s, 999,100,000 ns}, that is
+N = -3.
 
-A second jump before the restart takes effect computes S again from its own
-now_j. A commit accepted while ``STATUS.RESTART`` is 1 replaces the restart.
-``RESTART`` stays 1 and the block shows ``ADMIN_GATE_STATES`` with hold low
-until the commit switches. Clearing ``GATE_EN`` drops a restart along with the list. A copy-back
-that is running when a jump comes completes as usual.
+A second jump before the restart or switch takes effect computes both times
+again from its own now_j. A commit accepted while ``RESTART`` is 1 becomes
+pending as usual, and the restart still takes effect at S unless the commit
+switches first. A commit whose own sample (cycle w + 1) lies at or after j
+needs no second computation. Clearing ``GATE_EN`` drops the restart along
+with the list and a pending commit, and ``RESTART`` falls with them. A
+copy-back that is running when a jump comes completes as usual.
 
 Gate disable
 ------------
@@ -2064,15 +2080,19 @@ Where requests meet
    * - commit in the cycle of a gate event of the operating list
      - independent, the event takes effect and the commit becomes pending
    * - time jump while a commit is pending, its switch time known or still being computed
-     - the switch time is computed again from the jump's sample. The operating list stops from cycle j + 3
-   * - commit accepted at edge w and a time jump in cycle j = w or w + 1
-     - the commit's switch time is computed from its own sample, which already lies past the jump. The operating list stops from cycle j + 3
+     - the switch time is computed again from the jump's sample. The operating list stops from cycle j + 3 and restarts at S, unless the switch comes first
+   * - commit accepted at edge w and a time jump in cycle j with j <= w + 1
+     - the commit's switch time is computed from its own sample, which already lies past the jump. The operating list stops from cycle j + 3 and restarts at S, unless the switch comes first
    * - time jump during the copy-back
      - the copy completes. The operating list restarts at S without another copy
    * - commit while ``STATUS.RESTART`` is 1
-     - accepted. The restart is dropped and the commit switches at its own switch time
-   * - time jump in the cycle of a gate event
-     - an event that would appear in cycle j + 2 or earlier takes effect. One whose cycle t is j or later, or that would appear in cycle j + 3 or later, does not
+     - accepted and pending. The list restarts at S and runs until the switch, unless the switch comes first
+   * - time jump in the cycle of a gate event or a switch
+     - one that would appear in cycle j + 2 or earlier takes effect. One whose cycle t is j or later, or that would appear in cycle j + 3 or later, does not
+   * - ``GATE_EN`` cleared while ``RESTART`` is 1
+     - the restart is dropped. From cycle w + 3 ``RESTART`` is 0, ``gate_states`` is ``ADMIN_GATE_STATES`` and hold is low
+   * - counter clear within 16 cycles after a time jump
+     - ``TIME_JUMPS`` may or may not count that jump (order free)
    * - a frame dropped at its first beat and an mPacket of another kind at one boundary
      - the drop takes no line word. The other mPacket starts in the same step or the next one (order free)
    * - counter clear and a counter event in the same cycle
