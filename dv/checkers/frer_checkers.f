@@ -4,4 +4,5 @@ dv/checkers/mms_frer_rcvy_checker.sv
 dv/checkers/mms_frer_elim_checker.sv
 dv/checkers/mms_frer_gen_checker.sv
 dv/checkers/mms_frer_rep_checker.sv
+dv/checkers/mms_frer_send_checker.sv
 dv/checkers/mms_frer_regs_checker.sv

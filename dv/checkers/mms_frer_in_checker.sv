@@ -17,13 +17,16 @@ module mms_frer_in_checker (
     input logic [24:0] ev_data,
     input logic        ev_ready,
     input logic        dec_valid,
+    input logic        dec_pass,
     input logic        hd_valid,
     input logic        hd_decided,
+    input logic        hd_pass,
     input logic [10:0] hd_start,
     input logic [10:0] hd_len,
     input logic        hd_pop,
     input logic        rd_en,
     input logic [ 9:0] rd_addr,
+    input logic [63:0] rd_data,
     input logic        cnt_frame,
     input logic        cnt_bad,
     input logic        cnt_no_room,
@@ -165,6 +168,144 @@ module mms_frer_in_checker (
   a_lookup_once :
   assert property (@(posedge clk) disable iff (!rst_n) lk_valid |=> !lk_valid);
 
+  // Reference of the kept frames, in close order, and of the beats held in
+  // the buffer: those of kept frames not yet popped and those stored so far
+  // of the frame being received
+  typedef struct {
+    int unsigned start;
+    int unsigned len;
+    bit decided;
+    bit pass;
+  } kept_frame_t;
+
+  kept_frame_t ref_kept[$];
+  logic [31:0] ref_data[BUF_BEATS];
+  bit ref_held[BUF_BEATS];
+  int unsigned ref_frame_slots[$];
+  int unsigned ref_frame_beats;
+  kept_frame_t ref_closed;
+  bit ref_closed_valid;
+  int unsigned ref_rows_read;
+  bit ref_land_valid;
+  bit [1:0] ref_land_halves;
+  logic [63:0] ref_land_data;
+
+  function automatic int unsigned frame_rows(kept_frame_t frame);
+    return ((frame.start % 2) + (frame.len + 3) / 4 + 1) / 2;
+  endfunction
+
+  // A beat of the row that belongs to the frame
+  function automatic bit slot_in_frame(kept_frame_t frame, int unsigned slot);
+    return (slot + BUF_BEATS - frame.start) % BUF_BEATS < (frame.len + 3) / 4;
+  endfunction
+
+  int unsigned store_slot;
+  int unsigned close_octets;
+  assign store_slot = int'(in_wr_ptr_q) % BUF_BEATS;
+  always_comb begin
+    close_octets = 4;
+    if (!s_tkeep[3]) close_octets = s_tkeep[2] ? 3 : (s_tkeep[1] ? 2 : 1);
+  end
+
+  // Checks of this cycle against the reference
+  bit front_ok, front_pass, front_decided;
+  bit store_free_ok, head_ok, read_ok, pop_ok, land_ok;
+  int unsigned undecided_index;
+  always_comb begin
+    front_ok = ref_kept.size() != 0;
+    undecided_index = ref_kept.size();
+    for (int i = ref_kept.size() - 1; i >= 0; i--) if (!ref_kept[i].decided) undecided_index = i;
+    front_decided = front_ok && (ref_kept[0].decided || (dec_valid && undecided_index == 0));
+    front_pass = front_ok && (ref_kept[0].decided ? ref_kept[0].pass : dec_pass);
+    store_free_ok = !(store && ref_held[store_slot]);
+    head_ok = (hd_valid == front_ok) && (!hd_valid || (int'(hd_start) == ref_kept[0].start &&
+                            int'(hd_len) == ref_kept[0].len &&
+                            (!ref_kept[0].decided || (hd_decided && hd_pass == ref_kept[0].pass))));
+    read_ok = !rd_en || (front_decided && front_pass && ref_rows_read < frame_rows(ref_kept[0]) &&
+                         int'(rd_addr) == (ref_kept[0].start / 2 + ref_rows_read) % FR_RX_ROWS);
+    pop_ok = !hd_pop || (front_decided && (front_pass ? (rd_en && ref_rows_read + 1 == frame_rows(
+                                                         ref_kept[0])) : (ref_rows_read == 0)));
+    land_ok = !ref_land_valid || ((!ref_land_halves[0] || rd_data[31:0] == ref_land_data[31:0]) &&
+                                  (!ref_land_halves[1] || rd_data[63:32] == ref_land_data[63:32]));
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_kept.delete();
+      ref_frame_slots.delete();
+      for (int i = 0; i < BUF_BEATS; i++) ref_held[i] = 1'b0;
+      ref_frame_beats <= 0;
+      ref_closed_valid <= 1'b0;
+      ref_rows_read <= 0;
+      ref_land_valid <= 1'b0;
+    end else begin
+      // Reads land a cycle later with the rows' stored beats
+      ref_land_valid <= 1'b0;
+      if (rd_en && front_ok) begin
+        ref_land_valid <= 1'b1;
+        for (int half = 0; half < 2; half++) begin
+          ref_land_halves[half] <= slot_in_frame(ref_kept[0], 2 * int'(rd_addr) + half);
+          ref_land_data[32*half+:32] <= ref_data[2*int'(rd_addr)+half];
+        end
+        ref_rows_read <= ref_rows_read + 1;
+      end
+
+      if (dec_valid && undecided_index < ref_kept.size()) begin
+        ref_kept[undecided_index].decided = 1'b1;
+        ref_kept[undecided_index].pass = dec_pass;
+      end
+
+      if (hd_pop && front_ok) begin
+        for (int beat = 0; beat < (ref_kept[0].len + 3) / 4; beat++)
+        ref_held[(ref_kept[0].start+beat)%BUF_BEATS] = 1'b0;
+        void'(ref_kept.pop_front());
+        ref_rows_read <= 0;
+      end
+
+      // A kept frame's descriptor is written in the cycle after its close
+      ref_closed_valid <= 1'b0;
+      if (ref_closed_valid) ref_kept.push_back(ref_closed);
+
+      if (store) begin
+        ref_held[store_slot] = 1'b1;
+        ref_data[store_slot] <= s_tdata;
+        ref_frame_slots.push_back(store_slot);
+      end
+
+      if (s_tvalid && s_tready) begin
+        ref_frame_beats <= s_tlast ? 0 : ref_frame_beats + 1;
+      end
+
+      if (close) begin
+        if (kept) begin
+          ref_closed_valid <= 1'b1;
+          ref_closed.start <= ref_frame_slots.size() != 0 ? ref_frame_slots[0] : store_slot;
+          ref_closed.len <= 4 * ref_frame_beats + close_octets;
+          ref_closed.decided <= 1'b0;
+          ref_closed.pass <= 1'b0;
+        end else begin
+          foreach (ref_frame_slots[i]) ref_held[ref_frame_slots[i]] = 1'b0;
+        end
+        ref_frame_slots.delete();
+      end
+    end
+  end
+
+  a_store_free :
+  assert property (@(posedge clk) disable iff (!rst_n) store_free_ok);
+
+  a_head_reference :
+  assert property (@(posedge clk) disable iff (!rst_n) head_ok);
+
+  a_read_reference :
+  assert property (@(posedge clk) disable iff (!rst_n) read_ok);
+
+  a_pop_reference :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_ok);
+
+  a_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n) land_ok);
+
   c_buffer_full :
   cover property (@(posedge clk) disable iff (!rst_n) int'(used) == BUF_BEATS);
   c_queue_full :
@@ -195,13 +336,16 @@ bind mms_frer_in mms_frer_in_checker u_in_checker (
     .ev_data       (ev_data),
     .ev_ready      (ev_ready),
     .dec_valid     (dec_valid),
+    .dec_pass      (dec_pass),
     .hd_valid      (hd_valid),
     .hd_decided    (hd_decided),
+    .hd_pass       (hd_pass),
     .hd_start      (hd_start),
     .hd_len        (hd_len),
     .hd_pop        (hd_pop),
     .rd_en         (rd_en),
     .rd_addr       (rd_addr),
+    .rd_data       (rd_data),
     .cnt_frame     (cnt_frame),
     .cnt_bad       (cnt_bad),
     .cnt_no_room   (cnt_no_room),

@@ -1,6 +1,5 @@
 [tasks]
 rcvy_record induction
-rcvy_once induction
 rcvy_timing pdr
 rcvy_interlock pdr
 rcvy_reach reach
@@ -23,7 +22,6 @@ bmc: smtbmc yices
 
 [script]
 rcvy_record: read_slang -I. -DLEMMAS -DCHECK_RECORD mms_frer_rcvy_timer.v mms_frer_rcvy_issue.v mms_frer_rcvy.v mms_frer_rcvy_formal.sv --top mms_frer_rcvy_formal
-rcvy_once: read_slang -I. -DLEMMAS -DCHECK_RECORD -DCHECK_ONCE mms_frer_rcvy_timer.v mms_frer_rcvy_issue.v mms_frer_rcvy.v mms_frer_rcvy_formal.sv --top mms_frer_rcvy_formal
 rcvy_timing: read_slang -I. -DCHECK_TIMING mms_frer_rcvy_timer.v mms_frer_rcvy_issue.v mms_frer_rcvy.v mms_frer_rcvy_formal.sv --top mms_frer_rcvy_formal
 rcvy_interlock: read_slang -I. -DCHECK_INTERLOCK mms_frer_rcvy_timer.v mms_frer_rcvy_issue.v mms_frer_rcvy.v mms_frer_rcvy_formal.sv --top mms_frer_rcvy_formal
 rcvy_once_bmc: read_slang -I. -DCHECK_ONCE mms_frer_rcvy_timer.v mms_frer_rcvy_issue.v mms_frer_rcvy.v mms_frer_rcvy_formal.sv --top mms_frer_rcvy_formal
@@ -38,4 +36,5 @@ rtl/mms_frer_rcvy_timer.v
 rtl/mms_frer_rcvy_issue.v
 rtl/mms_frer_rcvy.v
 rtl/include/mms_frer_defs.vh
+dv/formal/mms_frer_rcvy_recover.svh
 dv/formal/mms_frer_rcvy_formal.sv

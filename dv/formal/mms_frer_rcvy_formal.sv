@@ -196,64 +196,7 @@ module mms_frer_rcvy_formal (
   wire iss_enc_err = iss_data[FR_EV_ENC_ERR];
   wire [15:0] iss_seq = iss_data[FR_EV_SEQ_LSB+:FR_SEQ_W];
 
-  // Atomic vector recovery, written from the interface specification,
-  // section "Sequence recovery". Result {pass, take_any, recov, hist,
-  // counter increments, lost}.
-  localparam integer RESULT_W = 1 + 1 + 16 + 32 + 7 + 6;
-
-  function automatic [RESULT_W-1:0] recover(
-      input logic take_any, input logic [15:0] recov, input logic [31:0] hist,
-      input logic [5:0] length, input logic no_seq, input logic has_tag, input logic [15:0] seq);
-    logic pass;
-    logic [31:0] window;
-    logic [6:0] inc;
-    logic [5:0] lost;
-    logic [15:0] difference;
-    logic signed [16:0] delta;
-    logic [5:0] distance;
-    begin
-      pass = 1'b0;
-      inc  = 7'd0;
-      lost = 6'd0;
-      for (int j = 0; j < 32; j++) window[j] = j < length;
-      difference = seq - recov;
-      delta = $signed({difference[15], difference});
-      if (!has_tag) begin
-        pass = no_seq;
-        inc[FR_RC_PASSED] = no_seq;
-        inc[FR_RC_TAGLESS] = !no_seq;
-      end else if (take_any) begin
-        pass = 1'b1;
-        take_any = 1'b0;
-        recov = seq;
-        hist = 32'd1;
-        inc[FR_RC_PASSED] = 1'b1;
-      end else if (delta >= $signed({11'd0, length}) || delta <= -$signed({11'd0, length})) begin
-        inc[FR_RC_ROGUE] = 1'b1;
-      end else if (delta > 0) begin
-        distance = delta[5:0];
-        for (int j = 0; j < 32; j++) begin
-          if (j < length && j >= length - distance && !hist[j]) lost = lost + 6'd1;
-        end
-        pass = 1'b1;
-        recov = seq;
-        hist = (hist << distance) | 32'd1;
-        inc[FR_RC_PASSED] = 1'b1;
-        inc[FR_RC_OUT_OF_ORDER] = distance != 6'd1;
-      end else begin
-        distance = 6'(-delta);
-        if (hist[distance]) begin
-          inc[FR_RC_DISCARDED] = 1'b1;
-        end else begin
-          pass = 1'b1;
-          hist[distance] = 1'b1;
-          inc[FR_RC_PASSED] = 1'b1;
-          inc[FR_RC_OUT_OF_ORDER] = 1'b1;
-        end
-      end
-      recover = {pass, take_any, recov, hist & window, inc, lost};
-    end
-  endfunction
+  `include "mms_frer_rcvy_recover.svh"
 
   // Shadow record of the tracked stream, after every event issued so far
   logic sh_take_any_q;
@@ -546,43 +489,6 @@ module mms_frer_rcvy_formal (
     end
   end
 
-  // The shadow four cycles ago, after the events whose decisions the
-  // monitor has seen
-  logic [ISSUE_TO_RESULT:1] sh_late_take_any_q;
-  logic [15:0] sh_late_recov_q[ISSUE_TO_RESULT:1];
-  logic [31:0] sh_late_hist_q[ISSUE_TO_RESULT:1];
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sh_late_take_any_q <= '1;
-      for (int stage = 1; stage <= ISSUE_TO_RESULT; stage++) begin
-        sh_late_recov_q[stage] <= 16'd0;
-        sh_late_hist_q[stage]  <= 32'd0;
-      end
-    end else begin
-      sh_late_take_any_q <= {sh_late_take_any_q[ISSUE_TO_RESULT-1:1], sh_take_any_q};
-      sh_late_recov_q[1] <= sh_recov_q;
-      sh_late_hist_q[1]  <= sh_hist_q;
-      for (int stage = 2; stage <= ISSUE_TO_RESULT; stage++) begin
-        sh_late_recov_q[stage] <= sh_late_recov_q[stage-1];
-        sh_late_hist_q[stage]  <= sh_late_hist_q[stage-1];
-      end
-    end
-  end
-  wire [15:0] once_behind = sh_late_recov_q[4] - seq_k;
-  // Outside TakeAny the history holds RecovSeqNum itself, and inside it is empty
-  logic lemma_shadow;
-  always_comb begin
-    lemma_shadow = (sh_take_any_q ? (sh_hist_q == 32'd0) : sh_hist_q[0]) &&
-        (sh_before_take_any_q ? (sh_before_hist_q == 32'd0) : sh_before_hist_q[0]);
-    for (int stage = 1; stage <= ISSUE_TO_RESULT; stage++) begin
-      if (sh_late_take_any_q[stage] ? (sh_late_hist_q[stage] != 32'd0) : !sh_late_hist_q[stage][0])
-        lemma_shadow = 1'b0;
-      if ((sh_late_hist_q[stage] & ~track_window) != 32'd0) lemma_shadow = 1'b0;
-    end
-  end
-  wire lemma_once = !once_passed_q || (!sh_late_take_any_q[4] &&
-      once_behind < {10'd0, track_hist_len} && sh_late_hist_q[4][once_behind[4:0]]);
-
   // Property 3: one result per issued event, four cycles later, on its port
   wire p_timing = (dec_valid == pl_frame_q[4]) && (!dec_valid || dec_port == pl_port_q[4]) &&
       (sw_done == pl_sw_q[4]);
@@ -657,10 +563,6 @@ module mms_frer_rcvy_formal (
 `endif
 `ifdef CHECK_ONCE
       a_once : assert property (p_once);
-`ifdef LEMMAS
-      a_lemma_once : assert (lemma_once);
-      a_lemma_shadow : assert (lemma_shadow);
-`endif
 `endif
 `ifdef CHECK_TIMING
       a_timing : assert property (p_timing);

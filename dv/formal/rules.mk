@@ -1,4 +1,4 @@
-# Formal proofs of the reassembly, transmit merge, gate list and recovery engine invariants
+# Formal proofs of the reassembly, transmit merge, gate list, recovery engine and replication buffer invariants
 
 FORMAL_BUILD := build/formal
 FORMAL_TASKS := hold close order once good drain pending wrap
@@ -6,9 +6,13 @@ FORMAL_TX_TASKS := merge_words txq_order merge_fragment merge_order merge_once m
 FORMAL_GCL_TASKS := gcl_events gcl_reach
 FORMAL_RCVY_TASKS := rcvy_timing rcvy_interlock rcvy_once_bmc
 FORMAL_ISSUE_TASKS := rcvy_sw_bound rcvy_exp_bound
+FORMAL_ONCE_TASKS := rcvy_once
+FORMAL_BUF_TASKS := rxbuf_owner rxbuf_order rxbuf_owner_b rxbuf_order_b txbuf_owner txbuf_order \
+  txbuf_egress rxbuf_reach txbuf_reach
 FORMAL_RUNS := $(addprefix mms_asm:,$(FORMAL_TASKS)) $(addprefix mms_merge:,$(FORMAL_TX_TASKS)) \
   $(addprefix mms_gcl:,$(FORMAL_GCL_TASKS)) $(addprefix mms_frer_rcvy:,$(FORMAL_RCVY_TASKS)) \
-  $(addprefix mms_frer_rcvy_issue:,$(FORMAL_ISSUE_TASKS))
+  $(addprefix mms_frer_rcvy_issue:,$(FORMAL_ISSUE_TASKS)) \
+  $(addprefix mms_frer_rcvy_once:,$(FORMAL_ONCE_TASKS)) $(addprefix mms_frer_buf:,$(FORMAL_BUF_TASKS))
 FORMAL_JOBS ?= 2
 FORMAL_TIMEOUT ?= 420
 CLEAN_DIRS += $(FORMAL_BUILD)
@@ -56,12 +60,24 @@ $(FORMAL_TX_MERGE): rtl/mms_merge.v
 	@$(call formal_edit,PAD_LAST_WORD = 4'd14;,PAD_LAST_WORD = 4'd2;,$@)
 	@$(call formal_edit,MIN_BASE_WORDS + {cfg_add_frag$(comma) 4'd0},MIN_BASE_WORDS + {2'b00$(comma) cfg_add_frag$(comma) 2'd0},$@)
 
+# The buffer proofs of the replication and elimination block run on copies
+# with 8-beat buffers, 4 descriptors and frames of at most 28 octets, which
+# the script writes and checks edit by edit
+FORMAL_FRER_DIR := $(FORMAL_BUILD)/frer
+FORMAL_FRER_STAMP := $(FORMAL_FRER_DIR)/.scaled
+
+$(FORMAL_FRER_STAMP): dv/formal/mms_frer_scale.py rtl/include/mms_frer_defs.vh rtl/mms_frer_in.v \
+  rtl/mms_frer_elim.v rtl/mms_frer_gen.v rtl/mms_frer_rep.v
+	@rm -rf $(FORMAL_FRER_DIR)
+	python3 dv/formal/mms_frer_scale.py $(FORMAL_FRER_DIR)
+	@touch $@
+
 .PHONY: formal
 
 # Only a job that sby reports as PASS counts; a time-out or an undecided proof fails
 # Each job gets a folder of its own, because parallel jobs that share one
 # prefix also share sby's status database and can break each other's runs
-formal: $(FORMAL_DEFS) $(FORMAL_TX_DEFS) $(FORMAL_TX_MERGE)
+formal: $(FORMAL_DEFS) $(FORMAL_TX_DEFS) $(FORMAL_TX_MERGE) $(FORMAL_FRER_STAMP)
 	@rm -f $(FORMAL_BUILD)/*.result
 	@printf '%s\n' $(FORMAL_RUNS) | xargs -P $(FORMAL_JOBS) -I{} sh -c '\
 	  sby=$${1%%:*}; task=$${1#*:}; start=$$(date +%s); \
@@ -73,7 +89,7 @@ formal: $(FORMAL_DEFS) $(FORMAL_TX_DEFS) $(FORMAL_TX_MERGE)
 	  echo "formal $$task: $$result, $${seconds} s"' sh {}
 	@passed=0; failed=0; \
 	for task in $(FORMAL_TASKS) $(FORMAL_TX_TASKS) $(FORMAL_GCL_TASKS) $(FORMAL_RCVY_TASKS) \
-	  $(FORMAL_ISSUE_TASKS); do \
+	  $(FORMAL_ISSUE_TASKS) $(FORMAL_ONCE_TASKS) $(FORMAL_BUF_TASKS); do \
 	  if [ -f $(FORMAL_BUILD)/$$task.result ] && [ "$$(awk '{print $$1; exit}' $(FORMAL_BUILD)/$$task.result)" = PASS ]; then \
 	    passed=$$((passed + 1)); \
 	  else \
