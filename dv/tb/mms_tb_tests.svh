@@ -1736,6 +1736,46 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // mPackets of more than 65,535 data octets. A verify or respond is good only
+  // with exactly 60 data octets, so one of 65,596 or 131,132 octets with its own
+  // mCRC is bad and never pulses. Express and preemptable frames of that size
+  // are cut at MAX_LEN like any other.
+  task automatic test_long_mpackets();
+    mms_mpacket frags[$];
+    octets_t data;
+    int cut;
+    prologue(7, 16383, 0, 24'hFF_FFFF, 400);
+
+    send(verify_respond(0, 1, 65_596), 2);
+    send(verify_respond(1, 1, 131_132), 2);
+    bump(VERIFY_BAD);
+    bump(RESPOND_BAD);
+
+    data = random_octets(65_592);
+    cut  = cut_length(data.size(), 16383);
+    send(express(data), 2);
+    expect_frame(0, head(data, cut), ST_OVERSIZE);
+    bump(EXP_OVERSIZE);
+
+    // one SMD-S with the FCS, cut at the maximum and discarded to its end
+    data = random_octets(70_000);
+    fragment(data, 1, '{70_000}, frags);
+    send(frags[0], release_words());
+    expect_frame(1, head(data, cut), ST_OVERSIZE);
+    bump(PRE_OVERSIZE);
+
+    // normal traffic afterwards
+    send(verify_respond(0), 2, 1);
+    bump(VERIFY_GOOD);
+    send_express(100, 2);
+    send_preempted('{100, 80}, 2, release_words());
+    epilogue(release_words());
+    check(verify_pulses == 1 && respond_pulses == 0, $sformatf(
+          "%0d verify and %0d respond pulses, only the 60-octet verify pulses", verify_pulses,
+          respond_pulses));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Counter clear against an event, and two events on one counter
   task automatic test_counter_events();
     prologue(7, 1522, 0, 24'hFF_FFFF, 400);
@@ -1816,6 +1856,7 @@
       "campaign": test_campaign();
       "enables": test_enables();
       "counter_events": test_counter_events();
+      "long_mpackets": test_long_mpackets();
       default: check(0, {"unknown test ", test_name});
     endcase
   endtask

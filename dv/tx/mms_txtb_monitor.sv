@@ -32,6 +32,7 @@ module mms_txtb_monitor (
   longint last_reset_cycle = -1;
   kind_e start_kind[$];
   longint start_taken[$];
+  longint headless_taken[$];
 
   // Preemptable frame open across fragments
   bit frame_open;
@@ -326,6 +327,7 @@ module mms_txtb_monitor (
         if (words.size() == 2) begin
           if (word == ERROR_END_WORD) begin
             packet.kind = K_NONE;
+            headless_taken.push_back(packet.w0_taken_cycle);
             model.line_start(packet);
             finish_packet(1);
           end else begin

@@ -27,6 +27,10 @@ module mms_txtb_source (
   int frames_done;
   int beats_taken;
 
+  // Frames whose length-error beat was taken, kept only for the coverage build
+  bit cover_on;
+  mms_txtb_pkg::txtb_frame length_error_taken[$];
+
   initial begin
     tvalid = 1'b0;
     tdata  = '0;
@@ -62,6 +66,7 @@ module mms_txtb_source (
       if (tvalid === 1'b1 && tready === 1'b1 && current != null) begin
         current.take_edge.push_back(cycle);
         beats_taken++;
+        if (cover_on && beat == current.lerr_beat) length_error_taken.push_back(current);
         if (beat == current.beats() - 1) begin
           frames_done++;
           current   = null;

@@ -1057,6 +1057,142 @@ task automatic test_abandon_header();
         "%0d abandoned frames counted by the model", model.counters[C_PRE_ABANDONED]));
 endtask
 
+// Link loss at the continuation of a frame broken once by a 64-octet express
+// frame. That frame ends with its terminate in lane 0 and two idle words, so the
+// continuation's W0 is chosen 22 steps after the express W0 and its W1 one step
+// later. With link_up low in the W1 step the SMD-C header becomes the error end,
+// and in the W0 step no continuation starts at all.
+task automatic abandon_continuation(int step_offset);
+  txtb_frame first = new_frame(PRE, 124);
+  txtb_frame exp_frame = new_frame(EXP, 64);
+  txtb_frame second = new_frame(PRE, 100);
+  longint offer;
+  longint express_w0;
+  longint fall;
+  int starts;
+  int headless;
+  int continuations;
+  string what = (step_offset == 0) ? "link_up low at the SMD-C W0" : "link_up low at the SMD-C W1";
+
+  wait_sent();
+  wait_cycles(20);
+  @(negedge clk);
+  offer = cycle + 60;
+  offer_at(first, offer, 31);
+  offer_at(exp_frame, offer + 10 * period, 2);
+  second.not_before = offer + 100 * period;
+  starts = u_monitor.start_kind.size();
+  headless = u_monitor.headless_taken.size();
+  send(first);
+  send(exp_frame);
+  send(second);
+
+  // The monitor takes the express W0 four steps after its decision
+  while (u_monitor.start_kind.size() < starts + 2) @(posedge clk);
+  check(u_monitor.start_kind[starts] == K_S && u_monitor.start_kind[starts+1] == K_E, $sformatf(
+        "%s: the frame starts with SMD-S and is broken for the express frame", what));
+  express_w0 = u_monitor.start_taken[starts+1] - 4 * period;
+  fall = express_w0 + (22 + step_offset) * period;
+  while (cycle < fall) @(negedge clk);
+  link_up = 1'b0;
+  repeat (3) @(negedge clk);
+  link_up = 1'b1;
+  wait_sent();
+  wait_cycles(LAG + 40 * period);
+
+  continuations = 0;
+  for (int i = starts; i < u_monitor.start_kind.size(); i++)
+    if (u_monitor.start_kind[i] == K_C) continuations++;
+  check(first.started && first.broken && first.abandoned && first.fragments == 1, $sformatf(
+        "%s: %s broken once and abandoned (broken %0d, abandoned %0d, %0d breaks)",
+        what,
+        first.name(),
+        first.broken,
+        first.abandoned,
+        first.fragments
+        ));
+  check(continuations == 0, $sformatf("%s: %0d SMD-C headers on the line", what, continuations));
+  if (step_offset == 0)
+    check(u_monitor.headless_taken.size() == headless, $sformatf(
+          "%s: no continuation starts while link_up is low", what));
+  else
+    check(
+        u_monitor.headless_taken.size() == headless + 1 &&
+              u_monitor.headless_taken[headless] == express_w0 + 26 * period,
+        $sformatf(
+        "%s: W0 then the error end in place of W1, %0d steps after the express W0",
+        what,
+        (u_monitor.headless_taken.size() > headless) ?
+              (u_monitor.headless_taken[headless] - 4 * period - express_w0) / period : -1
+        ));
+  check(exp_frame.finished && exp_frame.sent_octets == 64, $sformatf(
+        "%s: express frame sent whole", what));
+  check(
+      second.finished && !second.abandoned && second.sent_octets == second.padded_length() &&
+            second.w0_cycle > fall,
+      $sformatf("%s: the next preemptable frame sent whole after the abandon", what));
+endtask
+
+task automatic test_abandon_continuation_header();
+  int abandoned;
+  int preempted;
+  preempt_on();
+  set_start_words(2, 31);
+  abandoned = int'(model.counters[C_PRE_ABANDONED]);
+  preempted = int'(model.counters[C_PRE_PREEMPTED]);
+  abandon_continuation(1);
+  abandon_continuation(0);
+  abandon_continuation(1);
+  check(
+      model.counters[C_PRE_ABANDONED] == abandoned + 3 &&
+            model.counters[C_PRE_PREEMPTED] == preempted + 3,
+      $sformatf(
+      "%0d abandoned and %0d preempted frames counted by the model",
+      model.counters[C_PRE_ABANDONED] - abandoned,
+      model.counters[C_PRE_PREEMPTED] - preempted
+      ));
+endtask
+
+// Client aborts on frames that padding takes to 60 octets, with the last beat
+// before data word 15 or inside it (57 to 59 octets), on both classes. The
+// passes send SMD-E and then SMD-S, each with the frame stored whole and with
+// its beats arriving just in time for their words.
+task automatic test_abort_padded();
+  int lengths[$] = '{1, 20, 56, 57, 58, 59, 60, 61};
+  txtb_frame frames[$];
+  longint aborts[2];
+  aborts[EXP] = model.counters[C_EXP_ABORT];
+  aborts[PRE] = model.counters[C_PRE_ABORT];
+  for (int pass = 0; pass < 4; pass++) begin
+    if (pass == 2) preempt_on();
+    set_start_words(pass[0] ? 31 : 1, pass[0] ? 31 : 1);
+    foreach (lengths[i])
+    for (int cls = 0; cls < 2; cls++) begin
+      txtb_frame f = new_frame(cls, lengths[i]);
+      f.set_abort(1);
+      send(f);
+      frames.push_back(f);
+      if (lengths[i] == 58) send(new_frame(cls, 58));
+    end
+    wait_sent();
+  end
+  wait_cycles(LAG + 40);
+  foreach (frames[i])
+    check(
+        frames[i].finished && frames[i].sent_octets == frames[i].padded_length() &&
+            !frames[i].abandoned,
+        $sformatf("%s aborted after %0d octets", frames[i].name(), frames[i].sent_octets));
+  check(
+      model.counters[C_EXP_ABORT] == aborts[EXP] + 4 * lengths.size() &&
+            model.counters[C_PRE_ABORT] == aborts[PRE] + 4 * lengths.size(),
+      $sformatf(
+      "%0d express and %0d preemptable abort ends, %0d of each sent",
+      model.counters[C_EXP_ABORT] - aborts[EXP],
+      model.counters[C_PRE_ABORT] - aborts[PRE],
+      4 * lengths.size()
+      ));
+endtask
+
 // MT2: the continuation goes before a second preemptable frame already offered
 task automatic test_mt2();
   txtb_frame first = new_frame(PRE, 1200);
@@ -1214,6 +1350,82 @@ function automatic longint unsigned time_of_edge(longint target);
 endfunction
 
 // Waits out the model's lag first, so call it only where the status is settled
+// Hold rising at each phase of an express frame at 2.5 Gb/s, so that the rise
+// falls in its header, data, trailer and terminate steps and on an idle line
+task automatic test_hold_sweep();
+  longint unsigned base;
+  int hold_ns = 1000;
+  int cycle_ns = 4000;
+  preempt_on();
+  set_start_words(2, 8);
+  list_entry(0, 1, 8'h01, hold_ns);
+  list_entry(1, 2, 8'h02, cycle_ns - hold_ns);
+  @(negedge clk);
+  base = ptp_total_ns + 20_000;
+  list_commit(32'(base / 64'd1_000_000_000), 32'(base % 64'd1_000_000_000), cycle_ns, 2);
+  for (int k = 0; k < 36; k++) begin
+    longint unsigned start = base + 64'(k) * 64'(cycle_ns);
+    int lead = 3 * k - 8;
+    longint t_hold;
+    longint t_release;
+    longint offer;
+    txtb_frame exp_frame = new_frame(EXP, 64);
+    txtb_frame pre_frame = new_frame(PRE, 200);
+    bit [31:0] value;
+    @(negedge clk);
+    t_hold = edge_of_time(start) + 3;
+    t_release = edge_of_time(start + 64'(hold_ns)) + 3;
+    offer = t_hold - lead;
+    offer_at(exp_frame, offer, 2);
+    pre_frame.not_before = t_hold + 20;
+    send(exp_frame);
+    send(pre_frame);
+    wait_until(t_hold + 200);
+    reg_read(R_STATUS, value);
+    check(value[4], $sformatf("sweep %0d: STATUS.HOLD reads 1 under hold", k));
+    wait_until(t_release + 400);
+    wait_cycles(LAG + 40);
+    check(exp_frame.w0_taken >= 0 && exp_frame.w0_taken <= offer + 5 * period, $sformatf(
+          "sweep %0d: express W0 taken at %0d for an offer at %0d on a quiet line",
+          k,
+          exp_frame.w0_taken,
+          offer
+          ));
+    check(pre_frame.w0_taken > t_release, $sformatf(
+          "sweep %0d: preemptable W0 at %0d after the release at %0d",
+          k,
+          pre_frame.w0_taken,
+          t_release
+          ));
+  end
+  reg_write(R_GATE_CTRL, 32'h0000_FF00);
+endtask
+
+// PRE_EN set, and VERIFY_DIS cleared, while link_up is low: disabled, then
+// initial, then verifying once the link is up
+task automatic test_verify_disabled_link();
+  partner_respond_percent = 100;
+  partner_delay_min = 20;
+  partner_delay_max = 200;
+  set_ctrl(CTRL_TX_EN);
+  read_vstat(VSTAT_DISABLED, "PRE_EN clear");
+  set_link(0);
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN);
+  read_vstat(VSTAT_INITIAL, "PRE_EN set with link_up low");
+  set_link(1);
+  wait_cycles(3000);
+  read_vstat(VSTAT_SUCCEEDED, "link_up high again");
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN | CTRL_VERIFY_DIS);
+  read_vstat(VSTAT_DISABLED, "VERIFY_DIS set");
+  set_link(0);
+  set_ctrl(CTRL_TX_EN | CTRL_PRE_EN);
+  read_vstat(VSTAT_INITIAL, "VERIFY_DIS cleared with link_up low");
+  set_link(1);
+  wait_cycles(3000);
+  read_vstat(VSTAT_SUCCEEDED, "verified again");
+  send_random(PRE, 3, 100, 600);
+endtask
+
 task automatic read_vstat(int expected, string what);
   bit [31:0] value;
   wait_cycles(LAG);
@@ -1455,6 +1667,10 @@ task automatic run_test(input string name);
     "link": test_link();
     "abandon_flush": test_abandon_flush();
     "abandon_header": test_abandon_header();
+    "abandon_continuation_header": test_abandon_continuation_header();
+    "abort_padded": test_abort_padded();
+    "hold_sweep": test_hold_sweep();
+    "verify_disabled_link": test_verify_disabled_link();
     "mt2": test_mt2();
     "mt3": test_mt3();
     "mt4": test_mt4();

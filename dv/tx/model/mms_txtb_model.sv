@@ -30,6 +30,19 @@ package mms_txtb_model_pkg;
     bit pre;
   } start_entry_t;
 
+  // Decisions of the model that the coverage build samples
+  typedef enum int {
+    COVER_READY,
+    COVER_SMD_E,
+    COVER_BREAK,
+    COVER_FRAME_END
+  } cover_point_e;
+
+  typedef struct {
+    cover_point_e point;
+    int value[4];
+  } cover_sample_t;
+
   class mms_txtb_model;
     int errors;
     longint now = -1;
@@ -107,6 +120,27 @@ package mms_txtb_model_pkg;
     int quiet_latency_count;
     int frames_matched;
 
+    // Filled only while the coverage build reads it
+    bit cover_on;
+    cover_sample_t cover_q[$];
+
+    function void note_cover(cover_point_e point, int a, int b = 0, int c = 0, int d = 0);
+      cover_sample_t s;
+      if (!cover_on) return;
+      s.point = point;
+      s.value = '{a, b, c, d};
+      cover_q.push_back(s);
+    endfunction
+
+    // Requests ready at an mPacket start
+    function void note_ready(longint c);
+      bit free = !hold_at(c);
+      int respond = free && respond_definite(c);
+      int verify = free && verify_definite(c);
+      int preemptable = free ? int'({pre_offered(c) == 1, continuation_ready(c)}) : 0;
+      note_cover(COVER_READY, exp_offered(c) == 1, respond, verify, preemptable);
+    endfunction
+
     function new();
       regs_now = reset_regs();
       foreach (state_op[i]) state_op[i] = 0;
@@ -171,6 +205,25 @@ package mms_txtb_model_pkg;
       refused_edges.push_back(cycle);
     endfunction
     longint refused_edges[$];
+
+    // ptp_time samples: a step of more than 1,000 ns with GATE_EN set is a time jump
+    bit ptp_known;
+    bit [63:0] ptp_last;
+    longint jump_edges[$];
+
+    function void time_sample(longint cycle, bit reset, bit [63:0] ptp);
+      int seconds = int'(ptp[63:32] - ptp_last[63:32]);
+      longint nanoseconds = longint'(ptp[31:0]) - longint'(ptp_last[31:0]);
+      longint step = longint'(seconds) * 1_000_000_000 + nanoseconds;
+      regs_t r = regs_at(cycle);
+      if (reset || $isunknown(ptp)) begin
+        ptp_known = 0;
+        return;
+      end
+      if (ptp_known && r.gate_en && (step > 1_000 || step < -1_000)) jump_edges.push_back(cycle);
+      ptp_last  = ptp;
+      ptp_known = 1;
+    endfunction
 
     function bit link_at(longint cycle);
       return (cycle < 0) ? 1'b1 : link_ring[index(cycle)];
@@ -344,6 +397,10 @@ package mms_txtb_model_pkg;
       while (refused_edges.size() != 0 && refused_edges[0] <= c) begin
         void'(refused_edges.pop_front());
         count(C_COMMIT_REFUSED);
+      end
+      while (jump_edges.size() != 0 && jump_edges[0] <= c) begin
+        void'(jump_edges.pop_front());
+        count(C_TIME_JUMPS);
       end
       if (open_pre != null && step_ring[i] && !link_ring[i] && !open_pre.abandoned) begin
         open_pre.abandoned = 1;
@@ -591,6 +648,7 @@ package mms_txtb_model_pkg;
       start_entry_t s;
       boundary_ring[index(c)] = 1;
       drop_heads(c, 0);
+      note_ready(c);
       if (!tx_en_at(c)) fail($sformatf("%s while TX_EN is 0", p.name()));
       if (p.kind != K_E && exp_offered(c) == 1)
         fail($sformatf("%s while %s is offered", p.name(), head(EXP).name()));
@@ -631,7 +689,9 @@ package mms_txtb_model_pkg;
         end
         K_S, K_NONE, K_C: begin
           txtb_frame f;
-          if (p.kind == K_C || (p.kind == K_NONE && open_pre != null)) begin
+          bit continuation;
+          continuation = p.kind == K_C || (p.kind == K_NONE && open_pre != null);
+          if (continuation) begin
             f = open_pre;
             if (f == null) begin
               fail($sformatf("%s with no preempted frame", p.name()));
@@ -676,7 +736,8 @@ package mms_txtb_model_pkg;
             f.w0_cycle = c;
             open_pre   = f;
           end
-          if (p.kind == K_C) count(C_FRAG);
+          // a continuation whose W1 became the error end was being sent, so it counts
+          if (continuation) count(C_FRAG);
           s.breakable  = p_active_at(c) == 1;
           frag_active  = 1;
           active_frame = f;
@@ -733,9 +794,11 @@ package mms_txtb_model_pkg;
               fail($sformatf(
                    "%s started in cycle %0d before it was offered", f.name(), p.w0_decision()));
             express_figures(f, p);
+            note_cover(COVER_SMD_E, EXP);
           end else if (content_matches(pf, p)) begin
             f = take_pre();
             f.whole_e = 1;
+            note_cover(COVER_SMD_E, PRE);
             if (!rule_met(f, p.w0_decision()) || !head_free(PRE, p.w0_decision()))
               fail($sformatf(
                    "%s started in cycle %0d before it was offered", f.name(), p.w0_decision()));
@@ -834,6 +897,8 @@ package mms_txtb_model_pkg;
         end
       end
       if (p.end_kind == END_MCRC) begin
+        note_cover(COVER_BREAK, p.data.size() == 60 + 64 * add,
+                   padded - offset - p.data.size() < 64, add);
         if (!breakable && p_active_at(p.w0_decision()) != 2)
           fail($sformatf("%s broken in a fragment that started without p_active", f.name()));
         f.broken = 1;
@@ -854,7 +919,10 @@ package mms_txtb_model_pkg;
           fail($sformatf("%s: %0d octets sent, %0d expected", f.name(), f.sent_octets, padded));
         if ((p.end_kind == END_ABORT) != f.abort)
           fail($sformatf("%s ends with %s, abort bit %0d", f.name(), p.end_kind.name(), f.abort));
-        if (f.abort) count(f.cls == EXP ? C_EXP_ABORT : C_PRE_ABORT);
+        if (f.abort) begin
+          count(f.cls == EXP ? C_EXP_ABORT : C_PRE_ABORT);
+          note_cover(COVER_FRAME_END, f.cls, END_ABORT, f.len_field);
+        end
         // a final fragment whose last data word went out before link_up fell may or
         // may not count as abandoned, which the specification leaves open
         if (f.abandoned && f.cls == PRE && !f.whole_e) counter_slack[C_PRE_ABANDONED]++;
@@ -873,6 +941,7 @@ package mms_txtb_model_pkg;
           compare_reassembled(f);
         end else if (missing && beat < ((f.lerr_beat >= 0) ? f.lerr_beat + 1 : f.beats())) begin
           count(f.cls == EXP ? C_EXP_UNDERRUN : C_PRE_UNDERRUN);
+          note_cover(COVER_FRAME_END, f.cls, END_ERROR, f.len_field);
           finish_frame(f, "underrun");
         end else if (beat == f.lerr_beat) begin
           count(f.cls == EXP ? C_EXP_LEN_ERR : C_PRE_LEN_ERR);
