@@ -1,4 +1,4 @@
-# Layout settings that both blocks share, included by syn/pnr/<block>.mk
+# Layout settings that the blocks share, included by syn/pnr/<block>.mk
 
 export PLATFORM = asap7
 
@@ -13,7 +13,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 # The core is sized for 45% of the synthesized cell area. Hold buffers, the
 # resizer's changes and the clock and reset trees bring the routed cell area
-# to about half the core in both blocks.
+# to about half the core in the receive and transmit blocks.
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

@@ -1,5 +1,5 @@
 # Layout, equivalence and gate-level simulation of one block, outside CI
-# (SYN_TOP=mms_rx, the default, or mms_tx)
+# (SYN_TOP=mms_rx, the default, mms_tx or mms_frer)
 
 include tools/pnr.mk
 
@@ -35,6 +35,11 @@ GLS_TB_FILELIST_mms_tx := dv/tx/top.f
 GLS_TB_TOP_mms_tx := mms_txtb
 GLS_TB_DPI_mms_tx = $(TXTB_DPI)
 
+# The frame replication and elimination testbench needs no DPI library
+GLS_TB_FILELIST_mms_frer := dv/frer/top.f
+GLS_TB_TOP_mms_frer := mms_frtb
+GLS_TB_DPI_mms_frer :=
+
 GLS_TB_FILELIST = $(GLS_TB_FILELIST_$(SYN_TOP))
 GLS_TB_TOP = $(GLS_TB_TOP_$(SYN_TOP))
 GLS_TB_DPI = $(GLS_TB_DPI_$(SYN_TOP))
@@ -66,7 +71,7 @@ pnr-synth:
 	rm -rf $(PNR_SYN_OUT)
 	@mkdir -p $(EQ_REF_OUT)
 	@touch $(PNR_OUT)/synth.start
-	$(call eq_ref,$(SYN_FILELIST),$(SYN_TOP),$(EQ_REF_OUT)/ref.v) > $(EQ_REF_OUT)/ref.log 2>&1 || { cat $(EQ_REF_OUT)/ref.log; exit 1; }
+	$(call eq_ref,$(SYN_FILELIST),$(SYN_TOP),$(EQ_REF_OUT)/ref.v,$(SYN_MACRO_LIBS_$(SYN_TOP))) > $(EQ_REF_OUT)/ref.log 2>&1 || { cat $(EQ_REF_OUT)/ref.log; exit 1; }
 	@$(MAKE) --no-print-directory synth SYN_OUT=$(PNR_SYN_OUT) > $(PNR_OUT)/synth.log 2>&1; echo $$? > $(PNR_OUT)/synth_timing.status; \
 	tail -n 3 $(PNR_OUT)/synth.log
 	@if [ ! $(PNR_NETLIST) -nt $(PNR_OUT)/synth.start ]; then \
@@ -114,7 +119,7 @@ pnr-equivalence:
 pnr-gate-sim:
 	@[ -f $(PNR_NETLIST) ] || { echo "pnr: no netlist $(PNR_NETLIST)"; exit 1; }
 	@[ -n "$(GLS_TB_TOP)" ] || { echo "pnr: no gate-level testbench for $(SYN_TOP)"; exit 1; }
-	$(MAKE) --no-print-directory $(GLS_TB_DPI)
+	$(if $(GLS_TB_DPI),$(MAKE) --no-print-directory $(GLS_TB_DPI))
 	@mkdir -p $(GLS_OUT)
 	@{ echo "+incdir+rtl/include"; echo "$(PNR_NETLIST)"; \
 	  for cell in $(GLS_CELLS); do echo "$$cell"; done; \
