@@ -10,8 +10,10 @@ pnr_flow = $(MAKE) --no-print-directory -f $(PNR_FLOW_MAKEFILE) \
   OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(abspath $(4)) \
   -o $(abspath $(3))/1_2_yosys.v -o $(abspath $(3))/1_2_yosys.sdc
 
-# $(call eq_ref,FILELIST,TOP,OUT): the RTL written as the reference, with its findings in OUT.findings
-eq_ref = $(SYN) ref --top $(2) -f $(1) -o $(3) --findings $(3).findings
+# $(call eq_ref,FILELIST,TOP,OUT,MACRO_LIBS): the RTL written as the reference, with its findings in
+# OUT.findings. Macros named in MACRO_LIBS are read from their Liberty views, so they stay black boxes
+# in the reference as in synthesis and are compared at their pins.
+eq_ref = $(SYN) ref --top $(2) $(addprefix --lib ,$(4)) -f $(1) -o $(3) --findings $(3).findings
 
 # Job file of the equivalence check, filled in by syn/pnr/rules.mk.
 # Registers are matched by function (mode replace), because synthesis removes
