@@ -1586,7 +1586,9 @@ Let now be ``ptp_time`` sampled at edge w + 1 and M = now + 2,000 ns. The
 switch time S is the admin base time B when B > M. Otherwise it is
 B + N x cycle time with the smallest N for which S > M, as the list config
 machine of 802.1Qbv does. All times are ``{seconds, nanoseconds}`` compared as
-one number, with nanoseconds carried into seconds at 10^9.
+one number, with nanoseconds carried into seconds at 10^9 and the seconds taken
+modulo 2^32, so that two times less than 2^31 s apart keep their order across
+the wrap of the seconds.
 
 Example. B = {0 s, 0 ns} and a cycle time of 250,000 ns are committed at
 now = {1,700,000,000 s, 123,456,789 ns}. M is {1,700,000,000 s,
@@ -1688,11 +1690,13 @@ replaying or waiting for events:
 - With no list operating and no commit pending only the count is made, and
   ``RESTART`` stays 0.
 
-The restart time is known at most 94 cycles after the jump, and the switch
-time of a pending commit at most 94 cycles after that. Should ``ptp_time``
+The restart time is known at most 97 cycles after the jump, and the switch
+time of a pending commit at most 91 cycles after that. Should ``ptp_time``
 pass either time before it is known (only through further small steps
-forward), it takes effect at once when it is known, and its states show no
-later than cycle j + 99 for the restart and j + 193 for the switch.
+forward), it takes effect once both are known. With no commit pending the
+restart shows no later than cycle j + 99. With a commit pending, the earlier
+of the two shows no later than cycle j + 190, and the later one follows in
+time order after the events between them, as in any catch-up.
 
 The restart bound follows. ``gate_states`` and hold follow entry 0 again from
 3 cycles after the first sample at or past now_j + 2,000 ns +
