@@ -328,3 +328,76 @@ how. The other two are limits that the specification states.
      - low
      - None needed. The install wins and the committing frame keeps the old stream's number, as the specification states.
      - ``test-frer-registers`` (installs at and after a commit), ``test-frer-install-edges-gen``
+
+Review of the transmit block's time jumps
+=========================================
+
+The transmit block's gate engine used to freeze after a step of ``ptp_time``
+back and to replay every passed event after a step forward, one at least every
+20 cycles. A grandmaster change that steps time by 1 s would have held the
+gates for 1 s or replayed 32,000 stale events of a 250 us cycle over about
+2 ms. The change makes a step of more than 1,000 ns a time jump, which stops
+the list and restarts it at the first base + N x cycle time past the new time
+plus 2,000 ns, the way a commit of the same configuration would. The change
+was read, with the requirements and the transmit plan only, by a reviewer who
+had no part in it, and who recomputed the restart bound, the example, the
+jump back past the base (N negative) and the seconds boundary and found them
+to hold. Twelve findings came back. The first version of the change restarted
+the list only when no commit was pending, and finding 1 changed that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - failing case
+     - severity
+     - fix or reason for none
+     - covered by
+   * - A list runs and a commit is pending with a base time 5 s ahead. Time steps forward by 1,500 ns. With no restart while a commit was pending, the gates stood at ``ADMIN_GATE_STATES`` with hold low for 5 s, where the old replay cost one event.
+     - high
+     - The operating list always restarts at S after a jump, and a pending commit's switch time is computed again after it. The restarted list runs until the switch, and a switch at or before S ends the wait.
+     - ``test-tx-gate-jump-pending`` (a base 1 ms ahead and jumps of 1,500 ns back and forward in the wait), ``test-tx-gate-jump-commit``, ``test-tx-gate-jump-random-commits``, ``-2``
+   * - A commit that completes at edge j + 1 or j + 2, after the jump but before ``RESTART`` reads 1, was covered by neither "pending at the jump" nor "accepted while ``RESTART`` is 1".
+     - medium
+     - With the fix above the two readings give the same outcome: the list restarts at S and the commit switches at its own time, computed from its own sample.
+     - ``test-tx-gate-jump-commit``, ``test-tx-gate-jump-random-commits``, ``-2``
+   * - After a small step forward of 1,000 ns on a list of two 64 ns entries in a 65 ns cycle, the passed events come one every 20 cycles while new ones fall due every 10.2 cycles, so the engine never catches up.
+     - medium
+     - Not fixed. The catch-up rate of the event engine is unchanged, and the case is in the known issues. It needs a list at the minimum interval and a step of ptp_time.
+     - ``test-tx-gate-jumps`` (small steps on ordinary lists)
+   * - Every jump, even one of 1,001 ns, leaves the gates at ``ADMIN_GATE_STATES`` until S, up to 2,000 ns plus one cycle time later, and up to 1 s with the longest cycle time allowed.
+     - medium
+     - Not fixed. The specification states the outage and its bound, and it is a known issue. Resuming inside the running list cycle would need the entry offsets as prefix sums, which the engine does not keep.
+     - ``test-tx-gate-jump-limit``, ``test-tx-gate-jump-back-short`` (the bound checked)
+   * - A switch due in cycle j - 1 that would appear at j + 3, after an old event at j + 2, had no stated cut-off, so the bank, ``PENDING`` and ``COPY_BUSY`` could read two ways.
+     - low
+     - The switch obeys the same cut-off as an event. The commit stays pending and its switch time is computed again.
+     - ``test-tx-gate-jump-event``
+   * - ``RESTART`` had no stated value after ``GATE_EN`` was cleared during the wait.
+     - low
+     - Clearing ``GATE_EN`` drops the restart and ``RESTART`` reads 0 from cycle w + 3.
+     - ``test-tx-gate-jump-disable``
+   * - ``STATUS.ENTRY`` had no stated value while the list is stopped.
+     - low
+     - ``ENTRY`` keeps its value until the restart.
+     - every restart of the ``test-tx-gate-jump-*`` targets (``STATUS`` read in the wait)
+   * - Further small steps forward can pass the restart time before the engine knows it, and "no later than cycle j + 99" could mean two cycles 3 apart.
+     - low
+     - The text gives the cycle by which the outputs show entry 0 (j + 99), and, with a commit pending, the earlier of the restart and the switch (j + 190), the later following in time order.
+     - ``test-tx-gate-jump-late``
+   * - The rollover of the 32-bit seconds could read as a jump back of 4.29 x 10^18 ns.
+     - low
+     - The step is taken modulo 2^32 x 10^9 ns, so the rollover is a normal step.
+     - ``test-tx-gate-jump-wrap``
+   * - The example named the time before the step now_j.
+     - low
+     - Reworded, with a second example of a jump back past the base.
+     - ``test-tx-gate-jump-back``
+   * - A counter clear within 16 cycles after a jump could find ``TIME_JUMPS`` counted or not.
+     - low
+     - The order is free, as stated in "Where requests meet".
+     - ``test-tx-counter-clear`` (clear and events in one cycle)
+   * - Hold is low through entry 0 after a restart, so a hold window that spans the list cycle end loses its first part.
+     - low
+     - Not changed. Hold starts low at a restart as at any switch, and the specification says so. A list that needs hold at its cycle start sets it in entry 0.
+     - ``test-tx-gate-jump-back`` (hold after the restart)
