@@ -1,19 +1,23 @@
-// Start time of a gate list from its base time, one request at a time. The
-// base is taken as it is when it lies later than the given time plus the
-// commit margin. Otherwise we form the elapsed time in ns with a shift-add
-// multiply of its seconds by 10^9, two bits a cycle, take its remainder by the
-// cycle time with a one-bit shift-subtract, and start one cycle time minus
-// that remainder after the margin point. A request takes 91 cycles, or 9 for a
-// base ahead.
+// Start time of a gate list from its base time, one request at a time. A new
+// request or an abort drops the one in progress. For a commit the base is
+// taken as it is when it lies later than the given time plus the commit
+// margin. Otherwise, and always for a restart (start_any), we form the
+// distance between base and margin point in ns with a shift-add multiply of
+// its seconds by 10^9, two bits a cycle, take its remainder by the cycle time
+// with a one-bit shift-subtract, and step from the margin point to the next
+// time on the grid of the base. A request takes 91 cycles, 94 for a restart
+// with its base ahead, or 9 for a base that a commit keeps.
 module mms_gcl_start_time (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        start_req,
+    input  wire        start_any,
     input  wire        start_abort,
     input  wire [63:0] start_now,
     input  wire [63:0] start_base,
     input  wire [29:0] start_cycle,
     input  wire [31:0] start_interval,
+    output wire        start_busy,
     output wire        start_margin_known,
     output wire [63:0] start_margin,
     output reg         start_done,
@@ -53,15 +57,18 @@ module mms_gcl_start_time (
   localparam [STATE_W-1:0] ST_OFFSET = 4'd6;
   localparam [STATE_W-1:0] ST_START = 4'd7;
   localparam [STATE_W-1:0] ST_ENTRY0 = 4'd8;
+  localparam [STATE_W-1:0] ST_SWAP = 4'd9;
 
   reg  [STATE_W-1:0] start_state;
   reg  [COUNT_W-1:0] start_count;
 
+  reg                start_any_q;
   reg  [  PTP_W-1:0] start_now_q;
   reg  [  PTP_W-1:0] start_base_q;
   reg  [   NS_W-1:0] start_cycle_q;
   reg  [ HALF_W-1:0] start_interval_q;
   reg                start_later;
+  reg                start_swapped;
   reg  [ HALF_W-1:0] start_sec_diff;
   reg  [ HALF_W-1:0] start_sec_less;
   reg  [   HALF_W:0] start_ns_diff;
@@ -76,8 +83,11 @@ module mms_gcl_start_time (
   wire               start_add_done;
   wire [  PTP_W-1:0] start_add_sum;
 
-  // The switch time always lies past the margin point, known from the compare on
-  assign start_margin_known = start_state != ST_IDLE && start_state != ST_MARGIN;
+  assign start_busy = start_state != ST_IDLE;
+
+  // The switch time of a commit always lies past the margin point, known from
+  // the compare on
+  assign start_margin_known = !start_any_q && start_state != ST_IDLE && start_state != ST_MARGIN;
   assign start_margin = start_now_q;
 
   mms_gcl_time_add u_add (
@@ -108,8 +118,22 @@ module mms_gcl_start_time (
 
   // Remainder step on the elapsed time {high, low}, highest bit first
   localparam integer TOP_BIT = ELAPSED_W - HALF_W - 1;
-  wire [  NS_W:0] start_shifted = {start_remainder, start_high[TOP_BIT]};
+  wire [NS_W:0] start_shifted = {start_remainder, start_high[TOP_BIT]};
   wire [NS_W+1:0] start_trial = {1'b0, start_shifted} - {2'b0, start_cycle_q};
+
+  // A base ahead of the margin point is kept by a commit. A restart steps
+  // back to the grid point just past the margin point, from the distance
+  // base - margin, for which base and margin point swap registers and the
+  // differences are formed again.
+  wire start_keep = start_later && !start_any_q;
+  wire start_reverse = (start_later || start_swapped) && start_any_q;
+
+  // Base past the margin point, with the seconds compared modulo 2^32 so
+  // that the order holds across their wrap
+  wire [HALF_W-1:0] start_sec_behind = start_now_q[PTP_W-1:SEC_LSB] - start_base_q[PTP_W-1:SEC_LSB];
+  wire start_sec_equal = start_now_q[PTP_W-1:SEC_LSB] == start_base_q[PTP_W-1:SEC_LSB];
+  wire start_base_later = start_sec_equal ? start_base_q[HALF_W-1:0] > start_now_q[HALF_W-1:0] :
+      start_sec_behind[HALF_W-1];
 
   // Sequence
   always @(posedge clk or negedge rst_n) begin
@@ -131,9 +155,11 @@ module mms_gcl_start_time (
           ST_MARGIN: if (start_add_done) start_state <= ST_COMPARE;
           ST_COMPARE: start_state <= ST_BORROW;
           ST_BORROW: begin
-            if (start_later) begin
+            if (start_keep) begin
               start_state  <= ST_ENTRY0;
               start_add_go <= 1'b1;
+            end else if (start_reverse && !start_swapped) begin
+              start_state <= ST_SWAP;
             end else begin
               start_state <= ST_MULTIPLY;
               start_count <= MULTIPLY_STEPS;
@@ -152,6 +178,7 @@ module mms_gcl_start_time (
               start_state <= ST_OFFSET;
             end
           end
+          ST_SWAP: start_state <= ST_COMPARE;
           ST_OFFSET: begin
             start_state  <= ST_START;
             start_add_go <= 1'b1;
@@ -174,6 +201,13 @@ module mms_gcl_start_time (
     end
   end
 
+  // Step from the margin point. Behind the base it is the remainder itself,
+  // or a whole cycle when the margin point lies on the grid, and past the
+  // base the cycle time less the remainder.
+  wire [NS_W-1:0] start_step_back = start_cycle_q - start_remainder;
+  wire start_on_grid = start_remainder == {NS_W{1'b0}};
+  wire [NS_W-1:0] start_step = start_reverse && !start_on_grid ? start_remainder : start_step_back;
+
   // Adder operands
   always @(posedge clk) begin
     if (start_req) begin
@@ -183,29 +217,41 @@ module mms_gcl_start_time (
       start_add_time  <= start_base_q;
       start_add_delta <= start_interval_q;
     end else if (start_state == ST_OFFSET) begin
-      start_add_time  <= start_now_q;
-      start_add_delta <= {{(HALF_W - NS_W) {1'b0}}, start_cycle_q - start_remainder};
+      start_add_time  <= start_swapped ? start_base_q : start_now_q;
+      start_add_delta <= {{(HALF_W - NS_W) {1'b0}}, start_step};
     end else if (start_state == ST_START) begin
       start_add_time  <= start_add_sum;
       start_add_delta <= start_interval_q;
     end
   end
 
-  // Elapsed time in ns
+  // Distance in ns. After a swap start_now_q holds the base and start_base_q
+  // the margin point.
   always @(posedge clk) begin
     if (start_req) begin
+      start_any_q      <= start_any;
       start_base_q     <= start_base;
       start_cycle_q    <= start_cycle;
       start_interval_q <= start_interval;
+    end else if (start_state == ST_SWAP) begin
+      start_base_q <= start_now_q;
     end
 
     if (start_state == ST_MARGIN && start_add_done) begin
       start_now_q <= start_add_sum;
+    end else if (start_state == ST_SWAP) begin
+      start_now_q <= start_base_q;
+    end
+
+    if (start_req) begin
+      start_swapped <= 1'b0;
+    end else if (start_state == ST_SWAP) begin
+      start_swapped <= 1'b1;
     end
 
     if (start_state == ST_COMPARE) begin
-      start_later    <= start_base_q > start_now_q;
-      start_sec_diff <= start_now_q[PTP_W-1:SEC_LSB] - start_base_q[PTP_W-1:SEC_LSB];
+      start_later    <= start_base_later;
+      start_sec_diff <= start_sec_behind;
       start_sec_less <= start_now_q[PTP_W-1:SEC_LSB] + ~start_base_q[PTP_W-1:SEC_LSB];
       start_ns_diff  <= {1'b0, start_now_q[HALF_W-1:0]} - {1'b0, start_base_q[HALF_W-1:0]};
     end

@@ -101,6 +101,8 @@ module mms_tx (
   wire [       GATES_W-1:0] gcl_gate_states;
   wire                      gcl_hold;
   wire                      gcl_pending;
+  wire                      gcl_restart;
+  wire                      gcl_cnt_time_jump;
   wire                      gcl_copy_busy;
   wire                      gcl_oper_bank;
   wire [   GCL_INDEX_W-1:0] gcl_entry;
@@ -236,6 +238,7 @@ module mms_tx (
       .regs_list_rd_index(regs_list_rd_index),
       .gcl_list_rd_data  (gcl_list_rd_data),
       .gcl_pending       (gcl_pending),
+      .gcl_restart       (gcl_restart),
       .gcl_copy_busy     (gcl_copy_busy),
       .gcl_oper_bank     (gcl_oper_bank),
       .gcl_entry         (gcl_entry),
@@ -243,7 +246,8 @@ module mms_tx (
       .gcl_oper_cycle    (gcl_oper_cycle),
       .gcl_oper_len      (gcl_oper_len),
       .gcl_gate_states   (gcl_gate_states),
-      .gcl_hold          (gcl_hold)
+      .gcl_hold          (gcl_hold),
+      .gcl_cnt_time_jump (gcl_cnt_time_jump)
   );
 
   assign gate_states = gcl_gate_states;
@@ -377,6 +381,7 @@ module mms_tx (
       .vfy_p_active           (vfy_p_active),
       .gcl_hold               (gcl_hold),
       .gcl_pending            (gcl_pending),
+      .gcl_restart            (gcl_restart),
       .gcl_copy_busy          (gcl_copy_busy),
       .gcl_oper_bank          (gcl_oper_bank),
       .gcl_entry              (gcl_entry),
@@ -394,7 +399,8 @@ module mms_tx (
       .merge_cnt_underrun     (merge_cnt_underrun),
       .merge_cnt_len_err      (merge_cnt_len_err),
       .merge_cnt_abort        (merge_cnt_abort),
-      .merge_cnt_abandoned    (merge_cnt_abandoned)
+      .merge_cnt_abandoned    (merge_cnt_abandoned),
+      .gcl_cnt_time_jump      (gcl_cnt_time_jump)
   );
 
 endmodule

@@ -1,5 +1,5 @@
 // APB3 register slave of the transmit block: configuration, the admin gate
-// list window, status and fifteen event counters. Accesses complete without
+// list window, status and sixteen event counters. Accesses complete without
 // wait states. Address, direction and write data are sampled every cycle and
 // APB3 holds them from setup to access, so the access phase decodes from
 // registers and only psel and penable arrive from the pins.
@@ -46,6 +46,7 @@ module mms_txregs (
     input  wire        vfy_p_active,
     input  wire        gcl_hold,
     input  wire        gcl_pending,
+    input  wire        gcl_restart,
     input  wire        gcl_copy_busy,
     input  wire        gcl_oper_bank,
     input  wire [ 4:0] gcl_entry,
@@ -64,7 +65,8 @@ module mms_txregs (
     input  wire [ 1:0] merge_cnt_underrun,
     input  wire [ 1:0] merge_cnt_len_err,
     input  wire [ 1:0] merge_cnt_abort,
-    input  wire        merge_cnt_abandoned
+    input  wire        merge_cnt_abandoned,
+    input  wire        gcl_cnt_time_jump
 );
 
   // The shared headers hold definitions for every unit, most unused here
@@ -100,8 +102,7 @@ module mms_txregs (
   // Counter window of 64 word slots, the first TX_CNT_NUM mapped
   localparam integer CNT_PAGE_W = 4;
   localparam [CNT_PAGE_W-1:0] CNT_PAGE = TX_REG_CNT_BASE[TX_APB_ADDR_W-1:TX_APB_ADDR_W-CNT_PAGE_W];
-  localparam integer CNT_LAST_INDEX = TX_CNT_NUM - 1;
-  localparam [CNT_INDEX_W-1:0] CNT_LAST = CNT_LAST_INDEX[CNT_INDEX_W-1:0];
+  localparam [CNT_SLOTS-1:0] CNT_MAPPED = {CNT_SLOTS{1'b1}} >> (CNT_SLOTS - TX_CNT_NUM);
 
   // List window of two words for each of the 32 entries
   localparam [CNT_PAGE_W-1:0] LIST_PAGE = TX_REG_LIST_BASE[TX_APB_ADDR_W-1:TX_APB_ADDR_W-CNT_PAGE_W];
@@ -173,7 +174,7 @@ module mms_txregs (
   wire hit_oper_base_sec = apb_waddr_q == WADDR_OPER_BASE_SEC;
   wire hit_oper_cycle = apb_waddr_q == WADDR_OPER_CYCLE;
   wire hit_oper_len = apb_waddr_q == WADDR_OPER_LEN;
-  wire hit_cnt = (apb_page == CNT_PAGE) && !cnt_slot_high && (cnt_index <= CNT_LAST);
+  wire hit_cnt = (apb_page == CNT_PAGE) && !cnt_slot_high && CNT_MAPPED[cnt_index];
   wire hit_list = apb_page == LIST_PAGE;
 
   wire hit_admin_time = hit_base_ns || hit_base_sec || hit_cycle || hit_len || hit_list;
@@ -348,6 +349,7 @@ module mms_txregs (
   assign cnt_event[TX_CNT_PRE_ABORT] = merge_cnt_abort[TX_CLASS_PRE];
   assign cnt_event[TX_CNT_COMMIT_REFUSED] = apb_write && commit_refused;
   assign cnt_event[TX_CNT_PRE_ABANDONED] = merge_cnt_abandoned;
+  assign cnt_event[TX_CNT_TIME_JUMPS] = gcl_cnt_time_jump;
 
   // Counters
   genvar gi;
@@ -399,6 +401,7 @@ module mms_txregs (
       read_data[TX_STATUS_OPER_BANK] = gcl_oper_bank;
       read_data[TX_STATUS_ENTRY_LSB+:GCL_INDEX_W] = gcl_entry;
       read_data[TX_STATUS_COPY_BUSY] = gcl_copy_busy;
+      read_data[TX_STATUS_RESTART] = gcl_restart;
     end
     if (hit_hold_advance) read_data[7:0] = merge_hold_advance;
     if (hit_release_advance) read_data[7:0] = merge_release_advance;

@@ -45,6 +45,7 @@ module mms_txregs_checker (
     input logic [  1:0] merge_cnt_len_err,
     input logic [  1:0] merge_cnt_abort,
     input logic         merge_cnt_abandoned,
+    input logic         gcl_cnt_time_jump,
     input logic [511:0] cnt_value,
     input logic         config_err_q
 );
@@ -297,6 +298,7 @@ module mms_txregs_checker (
   end
 
   assign cnt_event = {
+    gcl_cnt_time_jump,
     merge_cnt_abandoned,
     refused_commit,
     merge_cnt_abort[TX_CLASS_PRE],
@@ -393,6 +395,7 @@ bind mms_txregs mms_txregs_checker u_txregs_checker (
     .merge_cnt_len_err      (merge_cnt_len_err),
     .merge_cnt_abort        (merge_cnt_abort),
     .merge_cnt_abandoned    (merge_cnt_abandoned),
+    .gcl_cnt_time_jump      (gcl_cnt_time_jump),
     .cnt_value              (cnt_value),
     .config_err_q           (config_err_q)
 );

@@ -1,19 +1,32 @@
 [tasks]
 gcl_events bmc
+gcl_jump jump yices
+gcl_step step
 gcl_reach reach
+gcl_jump_reach jump_reach yices
 
 [options]
 bmc: mode bmc
 bmc: depth 30
 reach: mode cover
 reach: depth 30
+step: mode prove
+step: depth 8
+jump: mode bmc
+jump: depth 22
+jump_reach: mode cover
+jump_reach: depth 22
 
 [engines]
-smtbmc bitwuzla
+~yices: smtbmc bitwuzla
+yices: smtbmc yices
 
 [script]
 gcl_events: read_slang -I. -DCHECK_EVENTS mms_ram_1r1w.v mms_gcl_time_add.v mms_gcl_start_time.v mms_gcl.v mms_gcl_formal.sv --top mms_gcl_formal
+gcl_jump: read_slang -I. -DJUMPS -DCHECK_JUMP mms_ram_1r1w.v mms_gcl_time_add.v mms_gcl_start_time.v mms_gcl.v mms_gcl_formal.sv --top mms_gcl_formal
+gcl_step: read_slang -I. -DCHECK_STEP mms_ram_1r1w.v mms_gcl_time_add.v mms_gcl_start_time.v mms_gcl.v mms_gcl_formal.sv --top mms_gcl_formal
 gcl_reach: read_slang -I. -DCOVER_EVENTS mms_ram_1r1w.v mms_gcl_time_add.v mms_gcl_start_time.v mms_gcl.v mms_gcl_formal.sv --top mms_gcl_formal
+gcl_jump_reach: read_slang -I. -DJUMPS -DCOVER_JUMP mms_ram_1r1w.v mms_gcl_time_add.v mms_gcl_start_time.v mms_gcl.v mms_gcl_formal.sv --top mms_gcl_formal
 prep -top mms_gcl_formal
 
 [files]

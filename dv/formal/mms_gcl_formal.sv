@@ -1,8 +1,13 @@
 // Formal harness of mms_gcl: a two-entry list committed with a base time
-// ahead, a time that moves by a small free step, and its own event times
+// ahead, a time that moves by a small free step or jumps, and its own event
+// times
 module mms_gcl_formal (
     input logic        clk,
     input logic [ 3:0] time_step_choice,
+    input logic        jump_choice,
+    input logic        jump_back_choice,
+    input logic [ 9:0] jump_size_choice,
+    input logic [63:0] free_time_choice,
     input logic        write_choice,
     input logic        write_index_choice,
     input logic        write_word_choice,
@@ -38,22 +43,57 @@ module mms_gcl_formal (
   logic [7:0] admin_states_k;
   always_ff @(posedge clk) admin_states_k <= admin_states_k;
 
-  // Time: seconds 0, nanoseconds from a free start below 1,000
+  // Time: seconds 0, nanoseconds from a free start below 1,000, moving by up
+  // to 12 ns a cycle. With jumps the start lies below 4,096, so that a jump
+  // back fits, the steps are multiples of 4 up to 60 ns, which reach the
+  // switch sooner and include small steps, and a trace has at most one jump,
+  // of 1,001 to 2,024 ns either way.
+  localparam [31:0] START_LIMIT = 32'd4096;
+  localparam [31:0] JUMP_MIN = GCL_SMALL_STEP_MAX + 32'd1;
+
+  wire [31:0] jump_size = JUMP_MIN + {22'd0, jump_size_choice};
+  logic jumped_q;
+
+`ifdef JUMPS
+  wire jump = jump_choice && !init_q && !jumped_q;
+  wire [31:0] time_step = {26'd0, time_step_choice, 2'b00};
+`else
+  wire jump = 1'b0;
+  wire [31:0] time_step = {28'd0, time_step_choice};
+`endif
+
   logic [31:0] ns_q;
   always_ff @(posedge clk) begin
-    ns_q <= ns_q + {28'd0, time_step_choice};
+    if (jump && jump_back_choice) ns_q <= ns_q - jump_size;
+    else if (jump) ns_q <= ns_q + jump_size;
+    else ns_q <= ns_q + time_step;
   end
   always_comb begin
+`ifdef JUMPS
+    if (init_q) assume (ns_q < START_LIMIT);
+    if (jump && jump_back_choice) assume (ns_q >= jump_size);
+`else
     assume (time_step_choice <= 4'(STEP_LIMIT));
     if (init_q) assume (ns_q < 32'd1000);
+`endif
   end
+
+  // The step job takes any legal time in every cycle
+`ifdef CHECK_STEP
+  wire [63:0] ptp_time = free_time_choice;
+  always_comb begin
+    assume (free_time_choice[31:0] < TX_NS_PER_SEC);
+    assume (free_time_choice[63:32] != 32'hFFFF_FFFF);
+  end
+`else
   wire [63:0] ptp_time = {32'd0, ns_q};
+`endif
 
   // Admin list shadow, entries 0 and 1
-  logic [9:0] shadow_op_states_q[2];
-  logic [31:0] shadow_interval_q[2];
-  logic [1:0] written_states_q;
-  logic [1:0] written_interval_q;
+  logic [ 9:0] shadow_op_states_q [2];
+  logic [31:0] shadow_interval_q  [2];
+  logic [ 1:0] written_states_q;
+  logic [ 1:0] written_interval_q;
 
   // A list write is stored in the cycle after it, which stays free of
   // writes and commits as on the register bus
@@ -101,6 +141,8 @@ module mms_gcl_formal (
 
   logic [7:0] gate_states;
   logic hold;
+  logic restart;
+  logic time_jump_count;
 
   /* verilator lint_off PINCONNECTEMPTY */
   mms_gcl dut (
@@ -120,6 +162,7 @@ module mms_gcl_formal (
       .regs_list_rd_index(5'd0),
       .gcl_list_rd_data  (),
       .gcl_pending       (pending),
+      .gcl_restart       (restart),
       .gcl_copy_busy     (copy_busy),
       .gcl_oper_bank     (),
       .gcl_entry         (),
@@ -127,7 +170,8 @@ module mms_gcl_formal (
       .gcl_oper_cycle    (),
       .gcl_oper_len      (),
       .gcl_gate_states   (gate_states),
-      .gcl_hold          (hold)
+      .gcl_hold          (hold),
+      .gcl_cnt_time_jump (time_jump_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -221,17 +265,111 @@ module mms_gcl_formal (
   wire p_gates_at_events = !settled || gate_states == gate_states_q || event_slot;
   wire p_hold_at_events = !settled || hold == hold_q || event_slot;
 
+  // ------------------------------------------------------------------
+  // Jumps
+  // ------------------------------------------------------------------
+
+  // From cycle j + 3 the outputs show the admin states with hold low, and
+  // nothing may change them before a switch or restart time, which lies
+  // past the jump's sample plus the margin. The cover asks for a jump past
+  // an event of the running list that shows at the outputs.
+  logic [2:0] jump_age_q;
+  logic [31:0] jump_ns_q;
+  logic jump_passes_q;
+  logic [31:0] ns_d1_q, ns_d2_q, ns_d3_q;
+  wire [31:0] jump_to = jump_back_choice ? ns_q - jump_size : ns_q + jump_size;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jump_age_q    <= 3'd0;
+      jumped_q      <= 1'b0;
+      jump_passes_q <= 1'b0;
+    end else begin
+      if (jump) begin
+        jumped_q <= 1'b1;
+        jump_ns_q <= jump_to;
+        jump_passes_q <= m_running_q && !m_pending_q && !jump_back_choice && m_next_q[31:0] <= jump_to;
+      end
+      if (jumped_q && jump_age_q != 3'd7) jump_age_q <= jump_age_q + 3'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ns_d1_q <= ns_q;
+    ns_d2_q <= ns_d1_q;
+    ns_d3_q <= ns_d2_q;
+  end
+
+  // jump_age_q counts edges from the one that moves the time, so 3 is
+  // cycle j + 3
+  wire  stopped = jumped_q && jump_age_q >= 3'd3;
+  wire  restart_possible = ns_d3_q > jump_ns_q + GCL_COMMIT_MARGIN;
+  wire  p_jump_stops = !stopped || restart_possible || (gate_states == admin_states_k && !hold);
+
+  // Nor may a pending commit switch before then
+  logic pending_q;
+  always_ff @(posedge clk) pending_q <= pending;
+  wire  p_jump_keeps_commit = !stopped || restart_possible || !(pending_q && !pending);
+
+  // Nor does RESTART fall before then
+  logic restart_q;
+  always_ff @(posedge clk) restart_q <= restart;
+  wire p_restart_kept = !stopped || restart_possible || !restart_q || restart;
+
+  // The step job: the counter pulse in cycle n stands for the step from the
+  // sample of cycle n - 4 to that of n - 3
+  logic [63:0] time_d1_q, time_d2_q, time_d3_q, time_d4_q;
+
+  always_ff @(posedge clk) begin
+    time_d1_q <= ptp_time;
+    time_d2_q <= time_d1_q;
+    time_d3_q <= time_d2_q;
+    time_d4_q <= time_d3_q;
+  end
+
+  // The step as one signed number of ns. With ns below 10^9, seconds that
+  // differ by two or more always make a jump, so the seconds difference is
+  // multiplied out only for -1, 0 and 1.
+  wire signed [33:0] step_sec = $signed(
+      {2'b00, time_d3_q[63:32]}
+  ) - $signed(
+      {2'b00, time_d4_q[63:32]}
+  );
+  wire signed [33:0] step_ns = $signed(
+      {2'b00, time_d3_q[31:0]}
+  ) - $signed(
+      {2'b00, time_d4_q[31:0]}
+  );
+  wire signed [33:0] step_whole = step_sec == 34'sd1 ? step_ns + 34'sd1_000_000_000 :
+      step_sec == -34'sd1 ? step_ns - 34'sd1_000_000_000 : step_ns;
+  wire signed [33:0] step_limit = $signed({2'b00, GCL_SMALL_STEP_MAX});
+  wire step_is_jump = step_sec > 34'sd1 || step_sec < -34'sd1 || step_whole > step_limit ||
+      step_whole < -step_limit;
+  wire p_step_detected = age_q < 3'd5 || time_jump_count == step_is_jump;
+
   always_ff @(posedge clk) begin
     if (!init_q) begin
 `ifdef CHECK_EVENTS
       a_gates_at_events : assert property (p_gates_at_events);
       a_hold_at_events : assert property (p_hold_at_events);
 `endif
+`ifdef CHECK_JUMP
+      a_jump_stops : assert property (p_jump_stops);
+      a_jump_keeps_commit : assert property (p_jump_keeps_commit);
+      a_restart_kept : assert property (p_restart_kept);
+`endif
+`ifdef CHECK_STEP
+      a_step_detected : assert property (p_step_detected);
+`endif
 `ifdef COVER_EVENTS
       c_hold_rise : cover (settled && hold && !hold_q);
       c_second_cycle :
       cover (settled && event_slot && gate_states != gate_states_q &&
                               m_running_q && m_start_q != m_switch_q);
+`endif
+`ifdef COVER_JUMP
+      c_jump_over_event :
+      cover (jump_age_q == 3'd3 && jump_passes_q && (gate_states != gate_states_q || hold != hold_q));
 `endif
     end
   end

@@ -3,7 +3,7 @@
 FORMAL_BUILD := build/formal
 FORMAL_TASKS := hold close order once good drain pending wrap
 FORMAL_TX_TASKS := merge_words txq_order merge_fragment merge_order merge_once merge_delay
-FORMAL_GCL_TASKS := gcl_events gcl_reach
+FORMAL_GCL_TASKS := gcl_events gcl_jump gcl_step gcl_reach gcl_jump_reach
 FORMAL_RCVY_TASKS := rcvy_timing rcvy_interlock rcvy_once_bmc
 FORMAL_ISSUE_TASKS := rcvy_sw_bound rcvy_exp_bound
 FORMAL_ONCE_TASKS := rcvy_once

@@ -37,21 +37,37 @@ function automatic longint gate_range(longint lo, longint hi);
   return lo + longint'({gate_rnd(), gate_rnd()} % (hi - lo + 1));
 endfunction
 
-// ptp_time runs at 16 ns every 5 cycles, 3.2 ns a cycle, from an origin the tests set
+// ptp_time runs at 16 ns every 5 cycles, 3.2 ns a cycle, from origins the tests set
+typedef struct {
+  longint unsigned edge_index;
+  longint unsigned ns;
+} gate_origin_t;
+
 bit gate_drives_time;
-longint unsigned gate_time_origin_ns;
-longint unsigned gate_time_origin_edge;
+gate_origin_t gate_time_origins[$];
 
 function automatic longint unsigned gate_time_at(longint unsigned n);
-  if (n < gate_time_origin_edge) return gate_time_origin_ns;
-  return gate_time_origin_ns + (n - gate_time_origin_edge) * 16 / 5;
+  for (int i = gate_time_origins.size() - 1; i >= 0; i--)
+  if (gate_time_origins[i].edge_index <= n)
+    return gate_time_origins[i].ns + (n - gate_time_origins[i].edge_index) * 16 / 5;
+  if (gate_time_origins.size() > 0) return gate_time_origins[0].ns;
+  return 0;
+endfunction
+
+// From edge n on, ptp_time counts on from ns; later origins are dropped
+function automatic void gate_time_from(longint unsigned n, longint unsigned ns);
+  gate_origin_t origin;
+  while (gate_time_origins.size() > 0 && gate_time_origins[$].edge_index >= n)
+  void'(gate_time_origins.pop_back());
+  origin.edge_index = n;
+  origin.ns = ns;
+  gate_time_origins.push_back(origin);
+  gate_drives_time = 1;
 endfunction
 
 // From the next edge on, ptp_time counts on from ns
 function automatic void gate_set_time(longint unsigned ns);
-  gate_time_origin_ns = ns;
-  gate_time_origin_edge = gate_edges + 1;
-  gate_drives_time = 1;
+  gate_time_from(gate_edges + 1, ns);
 endfunction
 
 function automatic longint unsigned gate_now();
@@ -75,14 +91,29 @@ int gate_state_errors;
 longint unsigned gate_cycles_compared;
 bit [15:0] gate_history[longint unsigned];
 
+// gate_states on the pins, kept as the cycles in which it changed
+typedef struct {
+  longint unsigned cycle;
+  bit [7:0] value;
+} gate_pin_change_t;
+gate_pin_change_t gate_pin_changes[$];
+
+function automatic bit [7:0] gate_pin_at(longint unsigned n);
+  for (int i = gate_pin_changes.size() - 1; i >= 0; i--)
+  if (gate_pin_changes[i].cycle <= n) return gate_pin_changes[i].value;
+  return 8'hFF;
+endfunction
+
 function automatic bit [15:0] gate_pack();
   return {
-    6'd0,
+    3'd0,
+    gate_model.restart_known(),
+    gate_model.restart_status(),
     !gate_model.exact(),
     gate_model.copy_busy,
     gate_model.oper_bank,
     gate_model.pending,
-    gate_model.forced,
+    !gate_model.entry_defined(),
     5'(gate_model.entry),
     gate_model.hold
   };
@@ -94,6 +125,12 @@ always @(negedge clk) begin
     n = gate_edges + 1;
     gate_model.step(n, mms_txgate_model::to_ptp(gate_time_at(n)));
     gate_history[n] = gate_pack();
+    if (gate_pin_changes.size() == 0 || gate_pin_changes[$].value !== gate_states) begin
+      gate_pin_change_t change;
+      change.cycle = n;
+      change.value = gate_states;
+      gate_pin_changes.push_back(change);
+    end
     if (gate_model.exact()) begin
       gate_cycles_compared++;
       if (gate_states !== gate_model.gate_states) begin
@@ -123,7 +160,10 @@ always @(posedge clk or negedge rst_n) begin
     w = gate_edges + 1;
     case (paddr & 12'hFFC)
       TX_REG_GATE_CTRL: gate_model.write_gate_ctrl(w, pwdata[TX_GATE_EN], pwdata[15:8]);
-      TX_REG_CMD: if (pwdata[TX_CMD_COMMIT]) void'(gate_model.commit(w, gate_time_at(w + 1)));
+      TX_REG_CMD: begin
+        if (pwdata[TX_CMD_CNT_CLEAR]) gate_model.clear_counters();
+        if (pwdata[TX_CMD_COMMIT]) void'(gate_model.commit(w, gate_time_at(w + 1)));
+      end
       TX_REG_ADMIN_BASE_NS:
       gate_model.write_base(
           gate_model.admin_base / mms_txgate_model::NS_PER_SEC *
@@ -142,6 +182,9 @@ always @(posedge clk or negedge rst_n) begin
     endcase
   end
 end
+
+// ptp_time samples for the bench model's TIME_JUMPS
+always @(posedge clk) if (model != null) model.time_sample(cycle, rst_n !== 1'b1, ptp_time);
 
 // Edge of the last completed access, seen on the bus
 longint unsigned gate_apb_edge;
@@ -220,24 +263,28 @@ function automatic void gate_check_status_reads();
     bit differs;
     if (c < GATE_STATUS_WINDOW || !gate_history.exists(c)) continue;
     expected = gate_history[c];
-    for (longint unsigned k = c - GATE_STATUS_WINDOW; k <= c; k++)
-    if (!gate_history.exists(k) || gate_history[k][8:0] != expected[8:0] || gate_history[k][10])
-      steady = 0;
+    for (longint unsigned k = c - GATE_STATUS_WINDOW; k <= c; k++) begin
+      bit [15:0] held = gate_history.exists(k) ? gate_history[k] : 16'h0400;
+      if (held[8:0] != expected[8:0] || held[12:10] != {expected[12:11], 1'b0}) steady = 0;
+    end
     if (!steady) continue;
     checked++;
     differs = value[TX_STATUS_HOLD] != expected[0] || value[TX_STATUS_PENDING] != expected[7]
-          || value[TX_STATUS_OPER_BANK] != expected[8] || !expected[6] && value[13:9] != expected[5:1];
+          || value[TX_STATUS_OPER_BANK] != expected[8] || !expected[6] && value[13:9] != expected[5:1]
+          || expected[12] && value[TX_STATUS_RESTART] != expected[11];
     if (differs) begin
       errors++;
       if (errors <= 5)
         $display(
-            "STATUS 0x%08x at edge %0d: model HOLD %0d ENTRY %0d PENDING %0d OPER_BANK %0d",
+            "STATUS 0x%08x at %0d: model HOLD %0d ENTRY %0d PENDING %0d OPER_BANK %0d RESTART %0d%s",
             value,
             c,
             expected[0],
             expected[5:1],
             expected[7],
-            expected[8]
+            expected[8],
+            expected[11],
+            expected[12] ? "" : " (open)"
         );
     end
   end
@@ -904,7 +951,7 @@ task automatic gate_test_registers();
       12'h03C,
       12'h064,
       12'h0FC,
-      12'h13C,
+      12'h140,
       12'h1FC,
       12'h300,
       12'h7FC,
@@ -942,7 +989,7 @@ task automatic gate_test_registers();
   gate_expect(TX_REG_OPER_BASE_SEC, 0, "OPER_BASE_SEC after reset");
   gate_expect(TX_REG_OPER_CYCLE_TIME, 0, "OPER_CYCLE_TIME after reset");
   gate_expect(TX_REG_OPER_LIST_LEN, 0, "OPER_LIST_LEN after reset");
-  for (int i = 0; i < 15; i++)
+  for (int i = 0; i < TX_CNT_NUM; i++)
     gate_expect(TX_REG_CNT_BASE + 12'(4 * i), 0, $sformatf("counter %0d after reset", i));
   gate_check(gate_states === 8'hFF, "gate_states after reset");
 
@@ -997,7 +1044,7 @@ task automatic gate_test_registers();
     gate_write(read_only[i], ~previous, 1);
     gate_expect(read_only[i], previous, $sformatf("0x%03x after a refused write", read_only[i]));
   end
-  for (int i = 0; i < 15; i++) gate_write(TX_REG_CNT_BASE + 12'(4 * i), 32'hFFFF_FFFF, 1);
+  for (int i = 0; i < TX_CNT_NUM; i++) gate_write(TX_REG_CNT_BASE + 12'(4 * i), 32'hFFFF_FFFF, 1);
 
   // Unmapped addresses
   foreach (unmapped[i]) begin
@@ -1277,8 +1324,7 @@ task automatic gate_test_hold_traffic();
   wait_sent();
 endtask
 
-// ptp_time jumps: back, where the next event waits for its time again, and
-// forward, where the passed events catch up at one per 20 cycles or faster
+// Steps of ptp_time back and forward, small ones and time jumps, on a running list
 task automatic gate_test_jumps();
   longint unsigned start;
   gate_set_time(64'd1_000_000_000 * 64'd8_000 + gate_range(0, 999_000_000));
@@ -1291,25 +1337,27 @@ task automatic gate_test_jumps();
   gate_wait(2_000);
   for (int jump = 0; jump < 6; jump++) begin
     bit forward = jump % 2;
-    longint unsigned applied_before = gate_model.applied.size();
-    longint unsigned passed;
+    longint unsigned n = gate_edges + 2;
+    longint unsigned distance;
     if (forward) begin
-      longint unsigned distance = 64'(gate_range(3_000, 12_000));
-      gate_set_time(gate_now() + distance);
-      repeat (2) @(negedge clk);
-      passed = gate_model.queue.size() + gate_model.applied.size() - applied_before;
-      gate_model.loose_until = gate_edges + 3 + 20 * passed + 4;
-      $display("jump forward by %0d ns passes %0d events", distance, passed);
+      distance = 64'(gate_range(3_000, 12_000));
+      gate_time_from(n, gate_time_at(n) + distance);
+      $display("step forward by %0d ns at edge %0d", distance, n);
     end else begin
-      longint unsigned distance = 64'(gate_range(100, 4_000));
-      gate_set_time(gate_now() - distance);
-      $display("jump back by %0d ns", distance);
+      distance = 64'(gate_range(100, 4_000));
+      gate_time_from(n, gate_time_at(n) - distance);
+      $display("step back by %0d ns at edge %0d", distance, n);
     end
     gate_wait(gate_range(2_000, 4_000));
   end
   gate_finish_model();
+  $display("time jumps seen by the model: %0d, events dropped by them: %0d", gate_model.time_jumps,
+           gate_model.events_dropped);
   gate_expect_counter(4, gate_model.hold_rises, "HOLD counts every rise of hold");
+  gate_expect_counter(TX_CNT_TIME_JUMPS, gate_model.time_jumps, "TIME_JUMPS counts every jump");
 endtask
+
+`include "mms_txtb_jump_tests.svh"
 
 // Dispatch
 task automatic run_gate_test(input string name);
@@ -1325,6 +1373,22 @@ task automatic run_gate_test(input string name);
     "gate_commit_meet": gate_test_commit_meet();
     "gate_disable": gate_test_disable();
     "gate_jumps": gate_test_jumps();
+    "gate_jump_back": gate_test_jump_back();
+    "gate_jump_back_short": gate_test_jump_back_short();
+    "gate_jump_forward_far": gate_test_jump_forward_far();
+    "gate_jump_forward_entry": gate_test_jump_forward_entry();
+    "gate_jump_pending": gate_test_jump_pending();
+    "gate_jump_copyback": gate_test_jump_copyback();
+    "gate_jump_twice": gate_test_jump_twice();
+    "gate_jump_commit": gate_test_jump_commit();
+    "gate_jump_disable": gate_test_jump_disable();
+    "gate_jump_limit": gate_test_jump_limit();
+    "gate_jump_event": gate_test_jump_event();
+    "gate_jump_random": gate_test_jump_random();
+    "gate_jump_traffic": gate_test_jump_traffic();
+    "gate_jump_late": gate_test_jump_late();
+    "gate_jump_reset": gate_test_jump_reset();
+    "gate_jump_wrap": gate_test_jump_wrap();
     "gate_hold_traffic": gate_test_hold_traffic();
     "registers": gate_test_registers();
     "counter_clear": gate_test_counter_clear();
@@ -1336,5 +1400,5 @@ task automatic run_gate_test(input string name);
   passed += gate_passed;
 
   // The bench model is not told of the lists here, so its counter and STATUS checks are skipped
-  if (!(name inside {"reset_traffic", "gate_hold_traffic"})) end_test();
+  if (!(name inside {"reset_traffic", "gate_hold_traffic", "gate_jump_traffic"})) end_test();
 endtask

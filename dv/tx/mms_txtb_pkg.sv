@@ -69,6 +69,7 @@ package mms_txtb_pkg;
     C_PRE_ABORT,
     C_COMMIT_REFUSED,
     C_PRE_ABANDONED,
+    C_TIME_JUMPS,
     C_NUM
   } counter_e;
 

@@ -78,5 +78,8 @@ localparam [31:0] GCL_MAX_INTERVAL = 32'd999_999_999;
 // A base time not later than now plus this margin is moved forward
 localparam [31:0] GCL_COMMIT_MARGIN = 32'd2_000;
 
+// A step of ptp_time by more than this many ns is a time jump
+localparam [31:0] GCL_SMALL_STEP_MAX = 32'd1_000;
+
 // gate_states and hold change this many cycles after ptp_time reaches an event
 localparam integer GCL_EVENT_LATENCY = 3;

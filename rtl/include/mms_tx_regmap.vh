@@ -54,6 +54,7 @@ localparam integer TX_STATUS_CONFIG_ERR = 7;
 localparam integer TX_STATUS_OPER_BANK = 8;
 localparam integer TX_STATUS_ENTRY_LSB = 9;
 localparam integer TX_STATUS_COPY_BUSY = 14;
+localparam integer TX_STATUS_RESTART = 15;
 
 // GATE_CTRL fields
 localparam integer TX_GATE_EN = 0;
@@ -82,7 +83,8 @@ localparam integer TX_CNT_EXP_ABORT = 11;
 localparam integer TX_CNT_PRE_ABORT = 12;
 localparam integer TX_CNT_COMMIT_REFUSED = 13;
 localparam integer TX_CNT_PRE_ABANDONED = 14;
-localparam integer TX_CNT_NUM = 15;
+localparam integer TX_CNT_TIME_JUMPS = 15;
+localparam integer TX_CNT_NUM = 16;
 
 // Admin list window: entry i at TX_REG_LIST_BASE + 8 * i, word 0 holds
 // {op, gate states}, word 1 the interval in ns

@@ -59,6 +59,7 @@
 #define MMS_TX_STATUS_ENTRY_SHIFT 9
 #define MMS_TX_STATUS_ENTRY_MASK  (0x1Fu << MMS_TX_STATUS_ENTRY_SHIFT)
 #define MMS_TX_STATUS_COPY_BUSY   (1u << 14)
+#define MMS_TX_STATUS_RESTART     (1u << 15)
 
 /* Verify status values in STATUS.VSTAT */
 enum mms_tx_vstat {
@@ -97,6 +98,7 @@ enum mms_tx_vstat {
 #define MMS_TX_ADMIN_CYCLE_TIME_RESET 1000000u
 #define MMS_TX_ADMIN_LIST_LEN_RESET 1u
 #define MMS_TX_COMMIT_MARGIN_NS   2000u
+#define MMS_TX_SMALL_STEP_MAX_NS  1000u
 #define MMS_TX_ADVANCE_MASK       0x000000FFu
 
 /* Counter indices */
@@ -116,7 +118,8 @@ enum mms_tx_counter {
     MMS_TX_CNT_PRE_ABORT = 12,
     MMS_TX_CNT_COMMIT_REFUSED = 13,
     MMS_TX_CNT_PRE_ABANDONED = 14,
-    MMS_TX_CNT_NUM = 15
+    MMS_TX_CNT_TIME_JUMPS = 15,
+    MMS_TX_CNT_NUM = 16
 };
 
 /* Client tuser fields: length on the first beat, abort on the last */
