@@ -2,6 +2,7 @@
 rtl/lib/mms_reset_sync.v
 rtl/lib/mms_ram_1r1w.v
 rtl/lib/mms_ram_1r1w_sync.v
+rtl/lib/mms_regfile.v
 rtl/mms_frer_id.v
 rtl/mms_frer_in.v
 rtl/mms_frer_rcvy_issue.v

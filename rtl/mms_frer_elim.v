@@ -93,13 +93,15 @@ module mms_frer_elim (
   localparam integer FQ_IDX_W = 2;
   localparam [FQ_IDX_W:0] FQ_FULL = FQ_DEPTH[FQ_IDX_W:0];
 
-  // Frame queue entry
-  localparam integer FI_STRIP = 0;
+  // Frame queue entry, with the output counts both plain and stripped
+  localparam integer FI_STRIPPABLE = 0;
   localparam integer FI_VLAN = 1;
   localparam integer FI_SINGLE = 2;
-  localparam integer FI_BEATS_LSB = 3;
+  localparam integer FI_SINGLE_STRIP = 3;
+  localparam integer FI_BEATS_LSB = 4;
   localparam integer FI_OUTS_LSB = FI_BEATS_LSB + BEAT_CNT_W;
-  localparam integer FI_LEN_LSB = FI_OUTS_LSB + BEAT_CNT_W;
+  localparam integer FI_OUTS_STRIP_LSB = FI_OUTS_LSB + BEAT_CNT_W;
+  localparam integer FI_LEN_LSB = FI_OUTS_STRIP_LSB + BEAT_CNT_W;
   localparam integer FI_TS_LSB = FI_LEN_LSB + FR_LEN_W;
   localparam integer FI_W = FI_TS_LSB + FR_TS_W;
 
@@ -135,6 +137,7 @@ module mms_frer_elim (
   reg [BEAT_CNT_W-1:0] el_out_left_q;
   reg el_out_first_q;
   reg el_out_last_q;
+  reg el_strip_q;
   reg el_at_tag_q;
   reg el_after_tag_q;
   reg el_valid_s3;
@@ -281,22 +284,22 @@ module mms_frer_elim (
   end
 
   // Frame queue, a shift register so that the output stage reads its head
-  // from flops. Strip, output length and beat counts are fixed when the
-  // first row read is issued.
-  wire strip = cfg_strip && hd_tagged && hd_matched;
-  wire [FR_LEN_W-1:0] out_len = hd_len - (strip ? STRIP_LEN : {FR_LEN_W{1'b0}});
+  // from flops. CTRL.STRIP is applied only when the frame's first beat
+  // enters the output stage, so the entry carries both variants.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [FR_LEN_W-1:0] out_round = hd_len + (strip ? STRIP_ROUND : PLAIN_ROUND);
+  wire [FR_LEN_W-1:0] plain_round = hd_len + PLAIN_ROUND;
+  wire [FR_LEN_W-1:0] strip_round = hd_len + STRIP_ROUND;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire out_single = hd_len <= (strip ? STRIP_ONE_BEAT : LEN_ONE_BEAT);
   wire [FI_W-1:0] fq_entry;
 
-  assign fq_entry[FI_STRIP] = strip;
+  assign fq_entry[FI_STRIPPABLE] = hd_tagged && hd_matched;
   assign fq_entry[FI_VLAN] = hd_vlan;
-  assign fq_entry[FI_SINGLE] = out_single;
+  assign fq_entry[FI_SINGLE] = hd_len <= LEN_ONE_BEAT;
+  assign fq_entry[FI_SINGLE_STRIP] = hd_len <= STRIP_ONE_BEAT;
   assign fq_entry[FI_BEATS_LSB+:BEAT_CNT_W] = hd_beats;
-  assign fq_entry[FI_OUTS_LSB+:BEAT_CNT_W] = out_round[FR_LEN_W-1:2];
-  assign fq_entry[FI_LEN_LSB+:FR_LEN_W] = out_len;
+  assign fq_entry[FI_OUTS_LSB+:BEAT_CNT_W] = plain_round[FR_LEN_W-1:2];
+  assign fq_entry[FI_OUTS_STRIP_LSB+:BEAT_CNT_W] = strip_round[FR_LEN_W-1:2];
+  assign fq_entry[FI_LEN_LSB+:FR_LEN_W] = hd_len;
   assign fq_entry[FI_TS_LSB+:FR_TS_W] = hd_ts;
 
   wire fq_pop;
@@ -318,12 +321,14 @@ module mms_frer_elim (
   // and out are counted down so that no compare with the head sits in the
   // path to the beat queue.
   wire [FI_W-1:0] fq_head = el_fq_q[0];
-  wire fi_strip = fq_head[FI_STRIP];
+  wire fi_strip = el_out_first_q ? (cfg_strip && fq_head[FI_STRIPPABLE]) : el_strip_q;
   wire fi_vlan = fq_head[FI_VLAN];
-  wire fi_single = fq_head[FI_SINGLE];
+  wire fi_single = fi_strip ? fq_head[FI_SINGLE_STRIP] : fq_head[FI_SINGLE];
   wire [BEAT_CNT_W-1:0] fi_beats = fq_head[FI_BEATS_LSB+:BEAT_CNT_W];
-  wire [BEAT_CNT_W-1:0] fi_outs = fq_head[FI_OUTS_LSB+:BEAT_CNT_W];
-  wire [FR_LEN_W-1:0] fi_len = fq_head[FI_LEN_LSB+:FR_LEN_W];
+  wire [BEAT_CNT_W-1:0] fi_outs = fi_strip ? fq_head[FI_OUTS_STRIP_LSB+:BEAT_CNT_W] :
+      fq_head[FI_OUTS_LSB+:BEAT_CNT_W];
+  wire [FR_LEN_W-1:0] fi_len = fq_head[FI_LEN_LSB+:FR_LEN_W] -
+      (fi_strip ? STRIP_LEN : {FR_LEN_W{1'b0}});
   wire [FR_TS_W-1:0] fi_ts = fq_head[FI_TS_LSB+:FR_TS_W];
 
   wire fq_any = el_fq_count_q != {(FQ_IDX_W + 1) {1'b0}};
@@ -420,6 +425,7 @@ module mms_frer_elim (
       el_out_left_q <= {BEAT_CNT_W{1'b0}};
       el_out_first_q <= 1'b1;
       el_out_last_q <= 1'b0;
+      el_strip_q <= 1'b0;
       el_at_tag_q <= 1'b0;
       el_after_tag_q <= 1'b0;
     end else begin
@@ -432,6 +438,7 @@ module mms_frer_elim (
         el_out_left_q <= outs_left - BEAT_CNT_ONE;
         el_out_first_q <= out_is_last;
         el_out_last_q <= outs_left == OUTS_TWO;
+        el_strip_q <= fi_strip;
         el_at_tag_q <= !out_is_last && fi_strip && (el_out_beat_q == tag_beat - BEAT_CNT_ONE);
         el_after_tag_q <= !out_is_last && fi_strip && (el_out_beat_q >= tag_beat);
       end

@@ -60,6 +60,17 @@ module mms_frer_gen (
   `include "mms_frer_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Port widths are written out above and must follow the header
+  generate
+    if ((FR_DATA_W != 32) || (FR_KEEP_W != 4) || (FR_TX_TUSER_W != 16) || (FR_MASK_W != 2) ||
+        (FR_KEY_W != 61) || (FR_STREAM_W != 4) || (FR_EPOCH_W != 2) ||
+        (FR_STREAMS * FR_EPOCH_W != 32) || (FR_STREAMS * FR_SEQ_W != 256) ||
+        (FR_DESC_PTR_W != 6) || (FR_DESC_IDX_W != 5) || (FR_GD_W != 41) || (FR_GEN_ROW_W != 9) ||
+        (FR_ROW_W != 64)) begin : g_width_check
+      $error("mms_frer_gen: port widths differ from mms_frer_defs.vh");
+    end
+  endgenerate
+
   localparam [FR_GEN_PTR_W-1:0] LEVEL_FULL = {1'b1, {FR_GEN_BEAT_W{1'b0}}};
   localparam [FR_DESC_PTR_W-1:0] DESC_FULL = {1'b1, {FR_DESC_IDX_W{1'b0}}};
   localparam [FR_GEN_PTR_W-1:0] PTR_ONE = {{(FR_GEN_PTR_W - 1) {1'b0}}, 1'b1};
@@ -117,7 +128,6 @@ module mms_frer_gen (
   reg [FR_GEN_BEAT_W-1:0] gen_cm2_start_q;
 
   // Descriptor queue and space
-  reg [FR_GD_W-1:0] gen_desc_mem_q[0:FR_DESC_DEPTH-1];
   reg [FR_DESC_PTR_W-1:0] gen_resv_q;
   reg [FR_DESC_PTR_W-1:0] gen_tail_q;
   reg [FR_DESC_PTR_W-1:0] gen_head_q;
@@ -168,10 +178,11 @@ module mms_frer_gen (
 
   // A matched frame over 1,994 octets would pass the limit with its R-TAG.
   // Such a frame has hundreds of beats, so its lookup answer is always in
-  // the capture registers by its last beat, and the rule reads the table's
-  // epochs as they are at that beat.
+  // the capture registers by its last beat. An install of its entry at the
+  // edge of that beat already makes it unmatched, as the commit will see it.
   wire [FR_EPOCH_W-1:0] cap_epoch_now = gen_epochs[gen_lk_stream_q*FR_EPOCH_W+:FR_EPOCH_W];
-  wire cap_matched = gen_lk_hit_q && (gen_lk_epoch_q == cap_epoch_now);
+  wire cap_install = inst_valid && (inst_stream == gen_lk_stream_q);
+  wire cap_matched = gen_lk_hit_q && (gen_lk_epoch_q == cap_epoch_now) && !cap_install;
   wire beat_tag_big = (beat_len > {3'b000, FR_GEN_TAGGED_MAX}) && cap_matched;
 
   // Frame outcome at its last beat
@@ -191,7 +202,11 @@ module mms_frer_gen (
       ((gen_beat_q == BEAT_PAST_KEY) && !beat_first && gen_lk_key_q[FR_KEY_VLAN]);
 
   // Descriptor queue and space
-  wire [FR_LEN_W-1:0] head_len = gen_desc_mem_q[gen_head_q[FR_DESC_IDX_W-1:0]][FR_GD_LEN_LSB+:FR_LEN_W];
+  // Only the length of the head descriptor is needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FR_GD_W-1:0] head_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [FR_LEN_W-1:0] head_len = head_desc[FR_GD_LEN_LSB+:FR_LEN_W];
   wire [FR_GEN_PTR_W-1:0] head_beats = {2'b00, head_len[FR_LEN_W-1:2]} +
       {{(FR_GEN_PTR_W - 1) {1'b0}}, head_len[1:0] != 2'b00};
   wire release_go = (a_desc_ptr != gen_head_q) && (b_desc_ptr != gen_head_q);
@@ -386,11 +401,20 @@ module mms_frer_gen (
   assign cm_desc[FR_GD_VLAN] = gen_cm2_vlan_q;
   assign cm_desc[FR_GD_MASK_LSB+:FR_MASK_W] = cm_matched ? cm_mask : cfg_default_ports;
 
-  always @(posedge clk) begin
-    if (cm_commit) begin
-      gen_desc_mem_q[gen_tail_q[FR_DESC_IDX_W-1:0]] <= cm_desc;
-    end
-  end
+  mms_regfile #(
+      .WIDTH (FR_GD_W),
+      .DEPTH (FR_DESC_DEPTH),
+      .ADDR_W(FR_DESC_IDX_W),
+      .WRITES(1),
+      .READS (3)
+  ) u_desc (
+      .clk    (clk),
+      .wr_en  (cm_commit),
+      .wr_addr(gen_tail_q[FR_DESC_IDX_W-1:0]),
+      .wr_data(cm_desc),
+      .rd_addr({b_desc_rd_idx, a_desc_rd_idx, gen_head_q[FR_DESC_IDX_W-1:0]}),
+      .rd_data({b_desc_rd_data, a_desc_rd_data, head_desc})
+  );
 
   // Sequence numbers. The increment lands one edge after the commit, which
   // keeps the lookup answer off the counters' carry chains. The next matched
@@ -483,8 +507,6 @@ module mms_frer_gen (
   assign cnt_sent_valid  = gen_cnt_sent_q;
   assign cnt_sent_stream = gen_cnt_stream_q;
   assign desc_tail       = gen_tail_q;
-  assign a_desc_rd_data  = gen_desc_mem_q[a_desc_rd_idx];
-  assign b_desc_rd_data  = gen_desc_mem_q[b_desc_rd_idx];
   assign rd_slot         = gen_rd_slot_q;
 
 endmodule

@@ -44,6 +44,14 @@ module mms_frer_id (
   `include "mms_frer_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Port widths are written out above and must follow the header
+  generate
+    if ((FR_STREAM_W != 4) || (FR_KEY_W != 61) || (FR_MASK_W != 2) || (FR_EPOCH_W != 2) ||
+        (FR_STREAMS * FR_EPOCH_W != 32) || (FR_STREAMS * FR_ENTRY_W != 1024)) begin : g_width_check
+      $error("mms_frer_id: port widths differ from mms_frer_defs.vh");
+    end
+  endgenerate
+
   localparam [FR_EPOCH_W-1:0] EPOCH_ONE = {{(FR_EPOCH_W - 1) {1'b0}}, 1'b1};
 
   reg  [           FR_STREAMS-1:0] id_rcv_valid_q;

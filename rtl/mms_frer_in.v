@@ -164,8 +164,6 @@ module mms_frer_in (
   reg [FR_DESC_DEPTH-1:0] in_decided_q;
   reg [FR_DESC_DEPTH-1:0] in_pass_q;
   reg [FR_DESC_DEPTH-1:0] in_matched_q;
-  reg [EV_FRAME_W-1:0] in_ev_frame_q[0:FR_DESC_DEPTH-1];
-  reg [EV_LOOKUP_W-1:0] in_ev_lookup_q[0:FR_DESC_DEPTH-1];
 
   // Head and event registers seen by elim and the engine
   reg in_hd_valid_q;
@@ -430,22 +428,45 @@ module mms_frer_in (
   );
 
   // Event store, written at the close stage and completed by a late lookup
-  wire [ EV_FRAME_W-1:0] cs_frame = {cs_tagged, cs_enc_err, cs_seq};
+  wire [EV_FRAME_W-1:0] cs_frame = {cs_tagged, cs_enc_err, cs_seq};
   wire [EV_LOOKUP_W-1:0] lk_now = {lk_hit, lk_stream, lk_epoch};
-
-  always @(posedge clk) begin
-    if (cs_write) begin
-      in_ev_frame_q[in_slot_s1]  <= cs_frame;
-      in_ev_lookup_q[in_slot_s1] <= cs_lookup;
-    end
-
-    if (in_late_s2) begin
-      in_ev_lookup_q[in_late_slot_s2] <= lk_now;
-    end
-  end
-
   wire [FR_DESC_IDX_W-1:0] ev_slot = in_ev_ptr_q[FR_DESC_IDX_W-1:0];
   wire [FR_DESC_IDX_W-1:0] ev_slot_next = ev_slot + 1'b1;
+  wire [EV_FRAME_W-1:0] stored_frame_now;
+  wire [EV_FRAME_W-1:0] stored_frame_after;
+  wire [EV_LOOKUP_W-1:0] stored_lookup_now;
+  wire [EV_LOOKUP_W-1:0] stored_lookup_after;
+
+  mms_regfile #(
+      .WIDTH (EV_FRAME_W),
+      .DEPTH (FR_DESC_DEPTH),
+      .ADDR_W(FR_DESC_IDX_W),
+      .WRITES(1),
+      .READS (2)
+  ) u_ev_frame (
+      .clk    (clk),
+      .wr_en  (cs_write),
+      .wr_addr(in_slot_s1),
+      .wr_data(cs_frame),
+      .rd_addr({ev_slot_next, ev_slot}),
+      .rd_data({stored_frame_after, stored_frame_now})
+  );
+
+  mms_regfile #(
+      .WIDTH (EV_LOOKUP_W),
+      .DEPTH (FR_DESC_DEPTH),
+      .ADDR_W(FR_DESC_IDX_W),
+      .WRITES(2),
+      .READS (2)
+  ) u_ev_lookup (
+      .clk    (clk),
+      .wr_en  ({in_late_s2, cs_write}),
+      .wr_addr({in_late_slot_s2, in_slot_s1}),
+      .wr_data({lk_now, cs_lookup}),
+      .rd_addr({ev_slot_next, ev_slot}),
+      .rd_data({stored_lookup_after, stored_lookup_now})
+  );
+
   wire [FR_DESC_IDX_W-1:0] dec_slot = in_dec_ptr_q[FR_DESC_IDX_W-1:0];
   wire ev_issue = in_ev_valid_q && ev_ready;
 
@@ -505,8 +526,8 @@ module mms_frer_in (
 
   always @(*) begin
     ev_ready_now  = in_ev_ready_q[ev_slot];
-    ev_frame_now  = in_ev_frame_q[ev_slot];
-    ev_lookup_now = in_ev_lookup_q[ev_slot];
+    ev_frame_now  = stored_frame_now;
+    ev_lookup_now = stored_lookup_now;
     if (cs_write && (in_slot_s1 == ev_slot)) begin
       ev_ready_now  = in_lk_mode_s1 != LK_LATE;
       ev_frame_now  = cs_frame;
@@ -518,8 +539,8 @@ module mms_frer_in (
     end
 
     ev_ready_after  = in_ev_ready_q[ev_slot_next];
-    ev_frame_after  = in_ev_frame_q[ev_slot_next];
-    ev_lookup_after = in_ev_lookup_q[ev_slot_next];
+    ev_frame_after  = stored_frame_after;
+    ev_lookup_after = stored_lookup_after;
     if (cs_write && (in_slot_s1 == ev_slot_next)) begin
       ev_ready_after  = in_lk_mode_s1 != LK_LATE;
       ev_frame_after  = cs_frame;

@@ -77,7 +77,7 @@ module mms_frer_rcvy (
   wire [            FR_STREAM_W-1:0] iss_sw_stream;
   wire [          FR_RC_INDEX_W-1:0] iss_sw_index;
 
-  // Stage registers, declared ahead of the issue logic that reads them
+  // Stage registers
   reg                                rcvy_s1_valid_q;
   reg  [                        1:0] rcvy_s1_kind_q;
   reg                                rcvy_s1_lock_q;
@@ -573,5 +573,15 @@ module mms_frer_rcvy (
   assign dec_enc_err = rcvy_dec_enc_err_q;
   assign sw_done = rcvy_sw_done_q;
   assign sw_rdata = rcvy_sw_rdata_q;
+
+  // Port widths are written out above and must follow the header
+  generate
+    if ((FR_EV_W != 25) || (FR_STREAMS * FR_EPOCH_W != 32) || (FR_STREAM_W != 4) ||
+        (FR_STREAMS * FR_HIST_LEN_W != 96) || (FR_STREAMS * FR_TICKS_W != 256) ||
+        (FR_STREAMS != 16) || (FR_TICK_CYCLES_W != 20) || (FR_SW_OP_W != 2) ||
+        (FR_RC_INDEX_W != 3) || (FR_CNT_W != 32)) begin : g_width_check
+      $error("mms_frer_rcvy: port widths differ from mms_frer_defs.vh");
+    end
+  endgenerate
 
 endmodule

@@ -267,4 +267,12 @@ module mms_frer_rcvy_issue (
     end
   end
 
+  // Port widths are written out above and must follow the header
+  generate
+    if ((FR_STREAM_W != 4) || (FR_SW_OP_W != 2) || (FR_RC_INDEX_W != 3) || (FR_STREAMS != 16))
+        begin : g_width_check
+      $error("mms_frer_rcvy_issue: port widths differ from mms_frer_defs.vh");
+    end
+  endgenerate
+
 endmodule

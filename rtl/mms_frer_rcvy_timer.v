@@ -77,4 +77,12 @@ module mms_frer_rcvy_timer (
     end
   endgenerate
 
+  // Port widths are written out above and must follow the header
+  generate
+    if ((FR_TICK_CYCLES_W != 20) || (FR_STREAM_W != 4) || (FR_REMAIN_W != 17) ||
+        (FR_STREAMS != 16)) begin : g_width_check
+      $error("mms_frer_rcvy_timer: port widths differ from mms_frer_defs.vh");
+    end
+  endgenerate
+
 endmodule

@@ -82,6 +82,18 @@ module mms_frer_regs (
   `include "mms_frer_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Port widths are written out above and must follow the header
+  generate
+    if ((FR_APB_ADDR_W != 12) || (FR_APB_DATA_W != 32) || (FR_MASK_W != 2) ||
+        (FR_TICK_CYCLES_W != 20) || (FR_STALL_W != 20) || (FR_STREAMS * FR_HIST_LEN_W != 96) ||
+        (FR_STREAMS * FR_TICKS_W != 256) || (FR_STREAMS != 16) || (FR_STREAM_W != 4) ||
+        (FR_KEY_W != 61) || (FR_STREAMS * FR_ENTRY_W != 1024) || (FR_STREAMS * FR_EPOCH_W != 32) ||
+        (FR_SW_OP_W != 2) || (FR_RC_INDEX_W != 3) || (FR_CNT_W != 32) ||
+        (FR_STREAMS * FR_SEQ_W != 256)) begin : g_width_check
+      $error("mms_frer_regs: port widths differ from mms_frer_defs.vh");
+    end
+  endgenerate
+
   localparam integer WORD_ADDR_W = FR_APB_ADDR_W - 2;
   localparam integer DATA_W = FR_APB_DATA_W;
   // Word offset inside the widest window, eight words for each of 16 streams

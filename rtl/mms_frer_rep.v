@@ -41,6 +41,15 @@ module mms_frer_rep #(
   `include "mms_frer_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Port widths are written out above and must follow the header
+  generate
+    if ((FR_STALL_W != 20) || (FR_DESC_PTR_W != 6) || (FR_DESC_IDX_W != 5) ||
+        (FR_GD_W != 41) || (FR_GEN_ROW_W != 9) || (FR_ROW_W != 64) || (FR_DATA_W != 32) ||
+        (FR_KEEP_W != 4) || (FR_TX_TUSER_W != 16)) begin : g_width_check
+      $error("mms_frer_rep: port widths differ from mms_frer_defs.vh");
+    end
+  endgenerate
+
   // Frame information, the same layout in queue entries and beat entries
   localparam integer INFO_VLAN = 0;
   localparam integer INFO_TAG = 1;

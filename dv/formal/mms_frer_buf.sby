@@ -31,19 +31,19 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-rxbuf_owner: read_slang -I. -DLEMMAS -DCHECK_OWNER mms_frer_ram_formal.v mms_ram_1r1w.v mms_frer_in.v mms_frer_elim_reader.v mms_frer_rxbuf_formal.sv --top mms_frer_rxbuf_formal
-rxbuf_order: read_slang -I. -DLEMMAS -DCHECK_ORDER mms_frer_ram_formal.v mms_ram_1r1w.v mms_frer_in.v mms_frer_elim_reader.v mms_frer_rxbuf_formal.sv --top mms_frer_rxbuf_formal
-rxbuf_owner_b: read_slang -I. -DTRACK_B -DLEMMAS -DCHECK_OWNER mms_frer_ram_formal.v mms_ram_1r1w.v mms_frer_in.v mms_frer_elim_reader.v mms_frer_rxbuf_formal.sv --top mms_frer_rxbuf_formal
-rxbuf_order_b: read_slang -I. -DTRACK_B -DLEMMAS -DCHECK_ORDER mms_frer_ram_formal.v mms_ram_1r1w.v mms_frer_in.v mms_frer_elim_reader.v mms_frer_rxbuf_formal.sv --top mms_frer_rxbuf_formal
-txbuf_owner: read_slang -I. -DLEMMAS -DCHECK_OWNER mms_frer_ram_formal.v mms_frer_gen.v mms_frer_rep_reader.v mms_frer_txbuf_formal.sv --top mms_frer_txbuf_formal
-txbuf_egress: read_slang -I. -DCHECK_EGRESS mms_frer_ram_formal.v mms_frer_gen.v mms_frer_rep.v mms_frer_txbuf_formal.sv --top mms_frer_txbuf_formal
-rxbuf_reach: read_slang -I. -DCOVER_BUFFER mms_frer_ram_formal.v mms_ram_1r1w.v mms_frer_in.v mms_frer_elim_reader.v mms_frer_rxbuf_formal.sv --top mms_frer_rxbuf_formal
-txbuf_reach: read_slang -I. -DCOVER_BUFFER mms_frer_ram_formal.v mms_frer_gen.v mms_frer_rep.v mms_frer_txbuf_formal.sv --top mms_frer_txbuf_formal
-rxbuf_owner_bmc: read_slang -I. -DCHECK_OWNER mms_frer_ram_formal.v mms_ram_1r1w.v mms_frer_in.v mms_frer_elim_reader.v mms_frer_rxbuf_formal.sv --top mms_frer_rxbuf_formal
-rxbuf_order_bmc: read_slang -I. -DCHECK_ORDER mms_frer_ram_formal.v mms_ram_1r1w.v mms_frer_in.v mms_frer_elim_reader.v mms_frer_rxbuf_formal.sv --top mms_frer_rxbuf_formal
-txbuf_order: read_slang -I. -DLEMMAS -DCHECK_ORDER mms_frer_ram_formal.v mms_frer_gen.v mms_frer_rep.v mms_frer_txbuf_formal.sv --top mms_frer_txbuf_formal
-txbuf_order_bmc: read_slang -I. -DCHECK_ORDER mms_frer_ram_formal.v mms_frer_gen.v mms_frer_rep.v mms_frer_txbuf_formal.sv --top mms_frer_txbuf_formal
-txbuf_owner_bmc: read_slang -I. -DCHECK_OWNER mms_frer_ram_formal.v mms_frer_gen.v mms_frer_rep_reader.v mms_frer_txbuf_formal.sv --top mms_frer_txbuf_formal
+rxbuf_owner: read_slang -I. -DLEMMAS -DCHECK_OWNER mms_frer_ram_formal.v mms_ram_1r1w.v mms_regfile.v mms_frer_in.v mms_frer_elim_reader.v mms_frer_rxbuf_formal.sv --top mms_frer_rxbuf_formal
+rxbuf_order: read_slang -I. -DLEMMAS -DCHECK_ORDER mms_frer_ram_formal.v mms_ram_1r1w.v mms_regfile.v mms_frer_in.v mms_frer_elim_reader.v mms_frer_rxbuf_formal.sv --top mms_frer_rxbuf_formal
+rxbuf_owner_b: read_slang -I. -DTRACK_B -DLEMMAS -DCHECK_OWNER mms_frer_ram_formal.v mms_ram_1r1w.v mms_regfile.v mms_frer_in.v mms_frer_elim_reader.v mms_frer_rxbuf_formal.sv --top mms_frer_rxbuf_formal
+rxbuf_order_b: read_slang -I. -DTRACK_B -DLEMMAS -DCHECK_ORDER mms_frer_ram_formal.v mms_ram_1r1w.v mms_regfile.v mms_frer_in.v mms_frer_elim_reader.v mms_frer_rxbuf_formal.sv --top mms_frer_rxbuf_formal
+txbuf_owner: read_slang -I. -DLEMMAS -DCHECK_OWNER mms_frer_ram_formal.v mms_regfile.v mms_frer_gen.v mms_frer_rep_reader.v mms_frer_txbuf_formal.sv --top mms_frer_txbuf_formal
+txbuf_egress: read_slang -I. -DCHECK_EGRESS mms_frer_ram_formal.v mms_regfile.v mms_frer_gen.v mms_frer_rep.v mms_frer_txbuf_formal.sv --top mms_frer_txbuf_formal
+rxbuf_reach: read_slang -I. -DCOVER_BUFFER mms_frer_ram_formal.v mms_ram_1r1w.v mms_regfile.v mms_frer_in.v mms_frer_elim_reader.v mms_frer_rxbuf_formal.sv --top mms_frer_rxbuf_formal
+txbuf_reach: read_slang -I. -DCOVER_BUFFER mms_frer_ram_formal.v mms_regfile.v mms_frer_gen.v mms_frer_rep.v mms_frer_txbuf_formal.sv --top mms_frer_txbuf_formal
+rxbuf_owner_bmc: read_slang -I. -DCHECK_OWNER mms_frer_ram_formal.v mms_ram_1r1w.v mms_regfile.v mms_frer_in.v mms_frer_elim_reader.v mms_frer_rxbuf_formal.sv --top mms_frer_rxbuf_formal
+rxbuf_order_bmc: read_slang -I. -DCHECK_ORDER mms_frer_ram_formal.v mms_ram_1r1w.v mms_regfile.v mms_frer_in.v mms_frer_elim_reader.v mms_frer_rxbuf_formal.sv --top mms_frer_rxbuf_formal
+txbuf_order: read_slang -I. -DLEMMAS -DCHECK_ORDER mms_frer_ram_formal.v mms_regfile.v mms_frer_gen.v mms_frer_rep.v mms_frer_txbuf_formal.sv --top mms_frer_txbuf_formal
+txbuf_order_bmc: read_slang -I. -DCHECK_ORDER mms_frer_ram_formal.v mms_regfile.v mms_frer_gen.v mms_frer_rep.v mms_frer_txbuf_formal.sv --top mms_frer_txbuf_formal
+txbuf_owner_bmc: read_slang -I. -DCHECK_OWNER mms_frer_ram_formal.v mms_regfile.v mms_frer_gen.v mms_frer_rep_reader.v mms_frer_txbuf_formal.sv --top mms_frer_txbuf_formal
 rx: prep -top mms_frer_rxbuf_formal
 tx: prep -top mms_frer_txbuf_formal
 flatten
@@ -52,6 +52,7 @@ setundef -anyseq
 
 [files]
 rtl/lib/mms_ram_1r1w.v
+rtl/lib/mms_regfile.v
 build/formal/frer/mms_frer_defs.vh
 build/formal/frer/mms_frer_in.v
 build/formal/frer/mms_frer_elim_reader.v

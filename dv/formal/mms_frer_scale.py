@@ -48,6 +48,10 @@ ELIM = [
 ]
 
 GEN = [
+    ("(FR_DESC_PTR_W != 6)", "(FR_DESC_PTR_W != 3)"),
+    ("(FR_DESC_IDX_W != 5)", "(FR_DESC_IDX_W != 2)"),
+    ("(FR_GD_W != 41)", "(FR_GD_W != 34)"),
+    ("(FR_GEN_ROW_W != 9)", "(FR_GEN_ROW_W != 2)"),
     ("output wire [  5:0] desc_tail,", "output wire [  2:0] desc_tail,"),
     ("input  wire [  5:0] a_desc_ptr,", "input  wire [  2:0] a_desc_ptr,"),
     ("input  wire [  5:0] b_desc_ptr,", "input  wire [  2:0] b_desc_ptr,"),
@@ -60,6 +64,10 @@ GEN = [
 ]
 
 REP = [
+    ("(FR_DESC_PTR_W != 6)", "(FR_DESC_PTR_W != 3)"),
+    ("(FR_DESC_IDX_W != 5)", "(FR_DESC_IDX_W != 2)"),
+    ("(FR_GD_W != 41)", "(FR_GD_W != 34)"),
+    ("(FR_GEN_ROW_W != 9)", "(FR_GEN_ROW_W != 2)"),
     ("input  wire [ 5:0] desc_tail,", "input  wire [ 2:0] desc_tail,"),
     ("output wire [ 5:0] desc_ptr,", "output wire [ 2:0] desc_ptr,"),
     ("output wire [ 4:0] desc_rd_idx,", "output wire [ 1:0] desc_rd_idx,"),

@@ -632,18 +632,18 @@ module mms_frer_txbuf_formal (
     chain_beats = 6'd0;
     for (int k = 0; k < 4; k++) begin
       if (k < stored) begin
-        if (u_gen.gen_desc_mem_q[slot_at(head_ptr, k)][FR_GD_START_LSB+:3] != chain_end[2:0])
+        if (u_gen.u_desc.mem_q[slot_at(head_ptr, k)][FR_GD_START_LSB+:3] != chain_end[2:0])
           lemma_chain = 1'b0;
-        if (u_gen.gen_desc_mem_q[slot_at(
+        if (u_gen.u_desc.mem_q[slot_at(
                 head_ptr, k
-            )][FR_GD_LEN_LSB+:11] == 11'd0 || u_gen.gen_desc_mem_q[slot_at(
+            )][FR_GD_LEN_LSB+:11] == 11'd0 || u_gen.u_desc.mem_q[slot_at(
                 head_ptr, k
             )][FR_GD_LEN_LSB+:11] > 11'd28)
           lemma_chain = 1'b0;
         chain_end = chain_end +
-            beats_of(u_gen.gen_desc_mem_q[slot_at(head_ptr, k)][FR_GD_LEN_LSB+:11]);
+            beats_of(u_gen.u_desc.mem_q[slot_at(head_ptr, k)][FR_GD_LEN_LSB+:11]);
         chain_beats = chain_beats +
-            {2'd0, beats_of(u_gen.gen_desc_mem_q[slot_at(head_ptr, k)][FR_GD_LEN_LSB+:11])};
+            {2'd0, beats_of(u_gen.u_desc.mem_q[slot_at(head_ptr, k)][FR_GD_LEN_LSB+:11])};
       end
     end
     if (cm2_kept) begin
@@ -732,10 +732,10 @@ module mms_frer_txbuf_formal (
   ))))));
   wire lemma_held = (tr_state_q != TR_HELD) || ((tr_release_ahead_q < stored) &&
       (tr_slot_q == tr_desc_index) &&
-      (u_gen.gen_desc_mem_q[tr_desc_index][FR_GD_TAG] == tr_tag_q) &&
-      (u_gen.gen_desc_mem_q[tr_desc_index][FR_GD_MASK_LSB+:2] == tr_mask_q) &&
-      (u_gen.gen_desc_mem_q[tr_desc_index][FR_GD_START_LSB+:3] == tr_start_q) &&
-      (u_gen.gen_desc_mem_q[tr_desc_index][FR_GD_LEN_LSB+:11] == tr_len_q) &&
+      (u_gen.u_desc.mem_q[tr_desc_index][FR_GD_TAG] == tr_tag_q) &&
+      (u_gen.u_desc.mem_q[tr_desc_index][FR_GD_MASK_LSB+:2] == tr_mask_q) &&
+      (u_gen.u_desc.mem_q[tr_desc_index][FR_GD_START_LSB+:3] == tr_start_q) &&
+      (u_gen.u_desc.mem_q[tr_desc_index][FR_GD_LEN_LSB+:11] == tr_len_q) &&
       !tr_first_write_q && !tr_beat_write_q &&
       (!tr_has_beat_q || ({1'b0, track_beat_k} < beats_of(
       tr_len_q
@@ -753,8 +753,8 @@ module mms_frer_txbuf_formal (
   wire [2:0] a_fetch_front = a_entry0 ? a_entry0_offset : a_pf_offset;
   wire [1:0] a_q0_slot = u_rep_a.q0_idx[1:0];
   wire [1:0] a_q1_slot = u_rep_a.q1_idx[1:0];
-  wire [33:0] a_q0_desc = u_gen.gen_desc_mem_q[a_q0_slot];
-  wire [33:0] a_q1_desc = u_gen.gen_desc_mem_q[a_q1_slot];
+  wire [33:0] a_q0_desc = u_gen.u_desc.mem_q[a_q0_slot];
+  wire [33:0] a_q1_desc = u_gen.u_desc.mem_q[a_q1_slot];
   wire [2:0] a_q0_fetched = u_rep_a.q0_bp - a_q0_desc[FR_GD_START_LSB+:3];
   wire [2:0] tr_a_offset = tr_release_ahead_q;
   logic lemma_a_reader;
@@ -789,7 +789,7 @@ module mms_frer_txbuf_formal (
     a_mask_rest = 4'd0;
     a_mask_before_tracked = 4'd0;
     for (int k = 0; k < 4; k++) begin
-      if (k < stored && u_gen.gen_desc_mem_q[slot_at(head_ptr, k)][FR_MASK_A]) begin
+      if (k < stored && u_gen.u_desc.mem_q[slot_at(head_ptr, k)][FR_MASK_A]) begin
         // Between the queue entries and the prefetch pointer only the
         // entries themselves are of this mask
         if (a_entry0 && k > a_entry0_offset && k < a_pf_offset && !(a_entry1 && k == a_entry1_offset))
@@ -831,8 +831,8 @@ module mms_frer_txbuf_formal (
   wire [2:0] b_fetch_front = b_entry0 ? b_entry0_offset : b_pf_offset;
   wire [1:0] b_q0_slot = u_rep_b.q0_idx[1:0];
   wire [1:0] b_q1_slot = u_rep_b.q1_idx[1:0];
-  wire [33:0] b_q0_desc = u_gen.gen_desc_mem_q[b_q0_slot];
-  wire [33:0] b_q1_desc = u_gen.gen_desc_mem_q[b_q1_slot];
+  wire [33:0] b_q0_desc = u_gen.u_desc.mem_q[b_q0_slot];
+  wire [33:0] b_q1_desc = u_gen.u_desc.mem_q[b_q1_slot];
   wire [2:0] b_q0_fetched = u_rep_b.q0_bp - b_q0_desc[FR_GD_START_LSB+:3];
   wire [2:0] tr_b_offset = tr_release_ahead_q;
   logic lemma_b_reader;
@@ -867,7 +867,7 @@ module mms_frer_txbuf_formal (
     b_mask_rest = 4'd0;
     b_mask_before_tracked = 4'd0;
     for (int k = 0; k < 4; k++) begin
-      if (k < stored && u_gen.gen_desc_mem_q[slot_at(head_ptr, k)][FR_MASK_B]) begin
+      if (k < stored && u_gen.u_desc.mem_q[slot_at(head_ptr, k)][FR_MASK_B]) begin
         // Between the queue entries and the prefetch pointer only the
         // entries themselves are of this mask
         if (b_entry0 && k > b_entry0_offset && k < b_pf_offset && !(b_entry1 && k == b_entry1_offset))

@@ -1,9 +1,6 @@
-// RAM wrapper with one masked write port and one synchronous read port.
-// Arrays of more than 4,096 bits that are 64 bits wide and a multiple of 128
-// rows deep are built from 128 x 64 register-file macros, anything smaller from
-// flops. rd_data is valid in the cycle after rd_en and undefined otherwise. A
-// read of a row in the cycle it is written returns the stored value on the
-// bits that the write leaves alone, and undefined data on the written bits.
+// RAM wrapper with a masked write port and a synchronous read port, in
+// register-file macros above 4,096 bits and in flops below. A read of a row in
+// the cycle it is written returns undefined data on the written bits.
 module mms_ram_1r1w_sync #(
     parameter integer WIDTH  = 64,
     parameter integer DEPTH  = 1024,
