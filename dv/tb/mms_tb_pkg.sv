@@ -55,28 +55,14 @@ package mms_tb_pkg;
     ALIGN_ERR, CODE_ERR, BAD_PREAMBLE, SHORT, LINK_FAULT, NUM_COUNTERS
   } counter_e;
 
-  // Seeded generator, so that both simulators draw the same stimulus
-  longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15;
+  // Seeded generator, shared by the testbenches, with this bench's own seed mixing
+  import mms_tb_random_pkg::*;
+  export mms_tb_random_pkg::rnd;
+  export mms_tb_random_pkg::rnd_range;
+  export mms_tb_random_pkg::chance;
 
   function automatic void rng_seed(int unsigned seed);
-    rng_state = {32'h9E37_79B9, seed} ^ 64'hD1B5_4A32_D192_ED03;
-    if (rng_state == 0) rng_state = 1;
-  endfunction
-
-  function automatic int unsigned rnd();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[63:32];
-  endfunction
-
-  function automatic int rnd_range(int lo, int hi);
-    if (hi <= lo) return lo;
-    return lo + int'(rnd() % (hi - lo + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return (rnd() % 100) < percent;
+    rng_seed_with(seed, 32'h9E37_79B9, 64'hD1B5_4A32_D192_ED03);
   endfunction
 
   function automatic int unsigned crc32(octets_t octets, int unsigned start = 0);

@@ -4,7 +4,7 @@ TB_BUILD := build/tb
 TB_FILELIST := dv/tb/top.f
 TB_DPI := $(TB_BUILD)/libmms_dpi.so
 TB_DPI_SOURCES := dv/tb/dpi/mms_crc_dpi.c dv/tb/dpi/mms_tb_dpi.c
-TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/model/*.sv)
+TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/model/*.sv dv/common/*.sv)
 TB_VLTSTD := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 
 TEST_PREREQS += $(TB_DPI)

@@ -127,7 +127,7 @@ module mms_txtb;
       .tuser (s_pre_tuser)
   );
 
-  mms_txtb_apb u_apb (
+  mms_tb_apb u_apb (
       .clk    (clk),
       .psel   (psel),
       .penable(penable),

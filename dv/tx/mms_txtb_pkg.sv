@@ -109,28 +109,14 @@ package mms_txtb_pkg;
     return -1;
   endfunction
 
-  // Seeded generator, so that every simulator draws the same stimulus
-  longint unsigned rng_state = 64'h2545_F491_4F6C_DD1D;
+  // Seeded generator, shared by the testbenches, with this bench's own seed mixing
+  import mms_tb_random_pkg::*;
+  export mms_tb_random_pkg::rnd;
+  export mms_tb_random_pkg::rnd_range;
+  export mms_tb_random_pkg::chance;
 
   function automatic void rng_seed(int unsigned seed);
-    rng_state = {32'h6A09_E667, seed} ^ 64'hBB67_AE85_84CA_A73B;
-    if (rng_state == 0) rng_state = 1;
-  endfunction
-
-  function automatic int unsigned rnd();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[63:32];
-  endfunction
-
-  function automatic int rnd_range(int lo, int hi);
-    if (hi <= lo) return lo;
-    return lo + int'(rnd() % (hi - lo + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return int'(rnd() % 100) < percent;
+    rng_seed_with(seed, 32'h6A09_E667, 64'hBB67_AE85_84CA_A73B);
   endfunction
 
   // zlib crc32 over count octets of q from index from. Verilator passes no

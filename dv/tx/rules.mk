@@ -3,7 +3,7 @@
 TXTB_BUILD := build/txtb
 TXTB_FILELIST := dv/tx/top.f
 TXTB_DPI := $(TXTB_BUILD)/libmms_txdpi.so
-TXTB_SOURCES := $(wildcard dv/tx/*.sv dv/tx/*.svh dv/tx/model/*.sv dv/tx/model/*.svh)
+TXTB_SOURCES := $(wildcard dv/tx/*.sv dv/tx/*.svh dv/tx/model/*.sv dv/tx/model/*.svh dv/common/*.sv)
 TXTB_VLTSTD := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 
 TEST_PREREQS += $(TXTB_DPI)

@@ -179,6 +179,15 @@ module mms_txlb_port (
       .pslverr(rx_pslverr)
   );
 
+  mms_txlb_line u_line (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .pace       (tx_pace),
+      .txd        (xgmii_txd),
+      .txc        (xgmii_txc),
+      .gate_states(gate_states)
+  );
+
   // Verify and respond pulses, counted for the report
   int verify_pulses;
   int respond_pulses;

@@ -14,3 +14,13 @@ $(eval $(call txlb_test,10g,701,+period=1 +frames=150))
 $(eval $(call txlb_test,2g5,702,+period=4 +frames=60))
 $(eval $(call txlb_test,1g,703,+period=10))
 
+
+# Under a gate schedule on both transmitters, link losses on A to B and random tready at the receive clients
+$(eval $(call txlb_test,gate-10g,711,+period=1 +frames=150 +gate))
+$(eval $(call txlb_test,gate-2g5,712,+period=4 +frames=60 +gate +add_frag=2))
+$(eval $(call txlb_test,link-10g,721,+period=1 +frames=150 +link_losses=3))
+$(eval $(call txlb_test,link-1g,722,+period=10 +frames=40 +link_losses=2))
+$(eval $(call txlb_test,ready-10g,731,+period=1 +frames=150 +ready))
+$(eval $(call txlb_test,ready-5g,732,+period=2 +frames=80 +ready))
+$(eval $(call txlb_test,all-10g,741,+period=1 +frames=150 +gate +link_losses=3 +ready))
+$(eval $(call txlb_test,all-2g5,742,+period=4 +frames=80 +gate +link_losses=2 +ready))

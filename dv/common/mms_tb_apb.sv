@@ -32,22 +32,22 @@ module mms_tb_apb (
   always @(posedge clk)
     if (psel && penable && pready === 1'b1) begin
       if ($isunknown({prdata, pslverr})) unknown_reads++;
-      captured_data = prdata;
+      captured_data  = prdata;
       captured_error = pslverr;
       completed++;
     end
 
   // The setup phase is sampled at the first rising edge after the call. A call
   // made when the previous access has just ended follows it back to back.
-  task automatic access(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
-                        output bit [31:0] rdata, output bit error);
+  task automatic access (input bit write, input bit [11:0] addr, input bit [31:0] wdata,
+                         output bit [31:0] rdata, output bit error);
     int count_before;
     if ($realtime != last_end) @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
     paddr = addr;
-    pwdata = write ? wdata : 32'(mms_tb_pkg::rnd());
+    pwdata = write ? wdata : mms_tb_random_pkg::rnd();
     @(negedge clk);
     penable = 1'b1;
     count_before = completed;
