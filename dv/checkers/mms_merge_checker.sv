@@ -39,7 +39,9 @@ module mms_merge_checker (
     input logic        merge_cnt_abandoned,
     input logic [ 2:0] merge_state,
     input logic [ 2:0] merge_fmt,
-    input logic        merge_breakable
+    input logic        merge_breakable,
+    input logic [13:0] merge_rest,
+    input logic        merge_in_pad
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -143,6 +145,7 @@ module mms_merge_checker (
   logic [1:0] frame_count;
   logic frame_open;
   logic frame_preempted;
+  logic header_cont;
   logic [1:0] frame_x;
   logic [1:0] frag_next;
   logic [13:0] frame_len;
@@ -171,6 +174,7 @@ module mms_merge_checker (
       frame_count        <= 2'd0;
       frame_open         <= 1'b0;
       frame_preempted    <= 1'b0;
+      header_cont        <= 1'b0;
       frame_x            <= 2'd0;
       frag_next          <= 2'd0;
       frame_len          <= '0;
@@ -184,11 +188,16 @@ module mms_merge_checker (
         frame_preempted <= 1'b0;
       end
 
-      if (is_hdr0) packet <= P_HDR;
+      if (is_hdr0) begin
+        packet      <= P_HDR;
+        header_cont <= frame_preempted;
+      end
 
       // Only link loss ends an mPacket in place of W1, and only a fragment's.
-      // Without a preempted frame it was an SMD-S, whose count has advanced.
-      if (packet == P_HDR && is_end && !frame_preempted) frame_count <= frame_count + 2'd1;
+      // Without a preempted frame at its W0 it was an SMD-S, whose count has
+      // advanced. The abandon pulse clears the preempted flag one step early
+      // at the lower rates, so the flag is taken at W0.
+      if (packet == P_HDR && is_end && !header_cont) frame_count <= frame_count + 2'd1;
 
       if (is_hdr1) begin
         packet             <= P_BODY;
@@ -410,6 +419,23 @@ module mms_merge_checker (
       is_data && fragment_cont && merge_last_t1 && merge_end_t1 != END_MCRC |->
       fragment_octets + 16'(merge_bytes_t1) >= 16'(MIN_FRAG_OCTETS));
 
+  // A frame started with SMD-S ends normally only once all of its padded
+  // length has gone out, across all its fragments
+  a_frame_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_data && fragment && merge_last_t1 && (merge_end_t1 == END_FCS || merge_end_t1 == END_ABORT)
+      |-> octets_with_word == padded_len);
+
+  // While a frame started with SMD-S is being sent, the octets still due in
+  // merge and those sent add up to its length. The word in t1 is counted here
+  // already, since merge has decided it.
+  localparam logic [2:0] STATE_DATA = 3'd2;
+
+  a_rest_tracks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_state == STATE_DATA && merge_kind_t1 == CMD_DATA && fragment && !merge_in_pad |->
+      16'(merge_rest) + octets_with_word == 16'(frame_len));
+
   // Words popped from a buffer head, in the order popped
   function automatic logic [31:0] head_word(input logic [31:0] data, input logic [2:0] bytes,
                                             input logic last);
@@ -548,5 +574,7 @@ bind mms_merge mms_merge_checker u_merge_checker (
     .merge_cnt_abandoned(merge_cnt_abandoned),
     .merge_state        (merge_state),
     .merge_fmt          (merge_fmt),
-    .merge_breakable    (merge_breakable)
+    .merge_breakable    (merge_breakable),
+    .merge_rest         (merge_rest),
+    .merge_in_pad       (merge_in_pad)
 );
