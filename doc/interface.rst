@@ -1760,8 +1760,8 @@ count and flag of a refused commit.
    * - 0x000
      - ``ID``
      - RO
-     - 0x4D4D5410
-     - block identifier, laid out as the receive block's, with 0x54 for the transmit block and version 1.0
+     - 0x4D4D5411
+     - block identifier, laid out as the receive block's, with 0x54 for the transmit block and version 1.1
    * - 0x004
      - ``CTRL``
      - RW
@@ -2987,8 +2987,8 @@ the block is out of reset.
    * - 0x000
      - ``ID``
      - RO
-     - 0x4D4D4601
-     - block identifier laid out as the receive block's, with 0x46 for this block and version 0.1
+     - 0x4D4D4610
+     - block identifier laid out as the receive block's, with 0x46 for this block and version 1.0
    * - 0x004
      - ``CTRL``
      - RW

@@ -102,7 +102,7 @@ endfunction
 
 function automatic void map_reset();
   foreach (map_shadow[w]) map_shadow[w] = 0;
-  map_shadow['h000>>2] = 32'h4D4D_4601;
+  map_shadow['h000>>2] = 32'h4D4D_4610;
   map_shadow['h004>>2] = 32'h0000_0017;
   map_shadow['h00C>>2] = 312_500;
   map_shadow['h010>>2] = 31_250;
@@ -264,7 +264,7 @@ task automatic map_access_rules();
   map_sweep("reset value");
   map_sweep_recovery("reset value");
   for (int a = 'h600; a < 'h1000; a += 4) map_expect(12'(a), 0, "unmapped read");
-  for (int low = 1; low < 4; low++) map_expect(12'(low), 32'h4D4D_4601, "ID with paddr[1:0] set");
+  for (int low = 1; low < 4; low++) map_expect(12'(low), 32'h4D4D_4610, "ID with paddr[1:0] set");
 
   // read-write fields
   rw = {12'h004, 12'h00C, 12'h010, 12'h020, 12'h024, 12'h028, 12'h030, 12'h034, 12'h038};

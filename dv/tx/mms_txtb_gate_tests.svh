@@ -971,7 +971,7 @@ task automatic gate_test_registers();
   set_link(0);
   apply_reset(4);
   gate_bus_watch = 1;
-  gate_expect(TX_REG_ID, 32'h4D4D_5410, "ID");
+  gate_expect(TX_REG_ID, 32'h4D4D_5411, "ID");
   gate_expect(TX_REG_CTRL, 32'h0000_0003, "CTRL after reset");
   gate_expect(TX_REG_CMD, 0, "CMD reads 0");
   gate_expect(TX_REG_VERIFY_TIME, 3_125_000, "VERIFY_TIME after reset");
@@ -995,7 +995,7 @@ task automatic gate_test_registers();
 
   // ID, and paddr[1:0] ignored
   for (int low = 1; low < 4; low++)
-    gate_expect(TX_REG_ID + 12'(low), 32'h4D4D_5410, "ID, low address bits set");
+    gate_expect(TX_REG_ID + 12'(low), 32'h4D4D_5411, "ID, low address bits set");
   gate_write(TX_REG_CTRL + 12'h2, 32'h0000_0001);
   gate_expect(TX_REG_CTRL, 32'h0000_0001, "CTRL written with low address bits set");
 
@@ -1217,7 +1217,7 @@ task automatic gate_test_reset();
 
   // APB setup phase sampled at edge r + 2, access phase at r + 3
   gate_access(0, TX_REG_ID, 0, value, error);
-  gate_check(!error && value == 32'h4D4D_5410, "first access after the reset reads ID");
+  gate_check(!error && value == 32'h4D4D_5411, "first access after the reset reads ID");
   gate_figure("reset_first_apb_completion", longint'(gate_access_edge) - longint'(r), "edge r + 3",
               gate_access_edge == r + 3);
   while (gate_edges < r + 4) @(negedge clk);

@@ -35,8 +35,8 @@ localparam [11:0] FR_REG_STREAM = 12'h300;
 // Recovery counters through the engine: stream i at base + 32 * i + 4 * index
 localparam [11:0] FR_REG_RCVY_CNT = 12'h400;
 
-// ID: 'M' 'M' 'F', version 0.1
-localparam [31:0] FR_ID_VALUE = 32'h4D4D_4601;
+// ID: 'M' 'M' 'F', version 1.0
+localparam [31:0] FR_ID_VALUE = 32'h4D4D_4610;
 
 // CTRL fields
 localparam integer FR_CTRL_RCV_EN = 0;

@@ -24,7 +24,7 @@ localparam [11:0] TX_REG_OPER_LIST_LEN = 12'h060;
 localparam [11:0] TX_REG_CNT_BASE = 12'h100;
 localparam [11:0] TX_REG_LIST_BASE = 12'h200;
 
-localparam [31:0] TX_ID_VALUE = 32'h4D4D_5410;
+localparam [31:0] TX_ID_VALUE = 32'h4D4D_5411;
 
 // CTRL fields
 localparam integer TX_CTRL_TX_EN = 0;

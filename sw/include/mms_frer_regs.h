@@ -45,7 +45,7 @@
 #define MMS_FRER_RCVY_CNT_BASE    0x400u
 #define MMS_FRER_RCVY_CNT(i, c)   (MMS_FRER_RCVY_CNT_BASE + 32u * (unsigned)(i) + 4u * (unsigned)(c))
 
-#define MMS_FRER_ID_VALUE         0x4D4D4601u
+#define MMS_FRER_ID_VALUE         0x4D4D4610u
 #define MMS_FRER_STREAMS          16u
 
 /* CTRL */

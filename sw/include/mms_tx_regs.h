@@ -26,7 +26,7 @@
 #define MMS_TX_LIST_STATES(i)     (MMS_TX_LIST_BASE + 8u * (unsigned)(i))
 #define MMS_TX_LIST_INTERVAL(i)   (MMS_TX_LIST_BASE + 8u * (unsigned)(i) + 4u)
 
-#define MMS_TX_ID_VALUE           0x4D4D5410u
+#define MMS_TX_ID_VALUE           0x4D4D5411u
 
 /* CTRL */
 #define MMS_TX_CTRL_TX_EN         (1u << 0)
