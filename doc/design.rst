@@ -266,7 +266,7 @@ registers is specified in the interface specification, transmit part.
                                +-------------+                    +-------------+
                           t1 to t4 advance only when xgmii_tx_dv is high
 
-    APB3 <--> mms_txregs: configuration, admin gate list window, status, 15 counters
+    APB3 <--> mms_txregs: configuration, admin gate list window, status, 16 counters
 
 .. list-table:: Units
    :header-rows: 1
@@ -292,7 +292,7 @@ registers is specified in the interface specification, transmit part.
      - verify status, wait timer, verify and respond requests, p_active
    * - mms_gcl
      - beside t1
-     - two gate list banks, commit and switch time, events, ``gate_states`` and hold
+     - two gate list banks, commit and switch time, events, time jumps and restarts, ``gate_states`` and hold
    * - mms_txregs
      - APB
      - registers, refusals, counters
@@ -677,13 +677,29 @@ time minus the remainder. A last add gives the end of entry 0 from the switch
 time. There is no divide operator, and the unit's own header counts 91 cycles
 for a commit, or 9 when the base lies ahead.
 
+The same unit computes the restart time after a time jump. A restart request
+(``start_any``) takes the operating base, cycle time and entry 0 interval and
+the jump's sample, and it never keeps a base that lies ahead. For a base ahead
+of the margin point the unit swaps the base and margin point registers in one
+extra state and forms the differences again, so the distance runs from the
+margin point to the base, and it steps forward from the margin point by the
+remainder, or by a whole cycle time when the remainder is 0. The swap keeps the
+subtractors fed straight from registers, as they are for a commit. For example,
+with the base at {100 s, 300,250,000 ns}, a cycle time of 250,000 ns and a
+margin point of {100 s, 300,002,500 ns}, the distance is 247,500 ns, its
+remainder is the same, and the restart time is the base itself. Such a restart
+takes 94 cycles. A new request or an abort drops a request in progress, so a
+second jump or a gate disable during that time starts the unit afresh or stops
+it. The unit reports when it is busy, and mms_gcl holds a commit back until it
+is free (see Time jumps).
+
 **Candidate events.** The engine keeps three candidates, each with the
 time at which it falls:
 
 * the end of the current entry, that is the start of the next one, while there
   is a next entry in the list;
 * the next cycle start, followed by the end of its entry 0, from two adds on
-  one adder;
+  one adder, or after a time jump the restart time with the end of entry 0;
 * with a commit pending, the switch time with the end of its entry 0.
 
 The compares of ``ptp_time`` (the first time sample) against each candidate,
@@ -696,6 +712,13 @@ order, at most one event per cycle. When an entry fires, the next entry is
 fetched and its end computed. A cycle start or switch loads entry 0's end,
 which was computed ahead, and restarts the cycle adder.
 
+Each compare takes the seconds modulo 2^32. With equal seconds the
+nanoseconds decide, and otherwise the sign bit of the 32-bit seconds
+difference does. Times less than 2^31 s apart are then in order across the
+wrap of the seconds, so a list cycle that starts at {0 s, 500 ns} comes after
+{4,294,967,295 s, 999,999,000 ns}. The start-time unit compares the base with
+the margin point in the same way.
+
 **Event latency.** ``ptp_time`` reaching an event in cycle t is in the first
 time sample in cycle t + 1, its compare is registered at edge t + 1, the event
 fires in cycle t + 2 and ``gate_states`` and hold are registered at edge t + 2,
@@ -704,20 +727,80 @@ settled five cycles after the event that started it. The 64 ns minimum for
 intervals and cycle times (20 cycles) keeps every candidate being computed
 well ahead of its time.
 
-**Copy-back.** The switch toggles ``gcl_oper_bank``, loads the ``OPER_*``
-values and starts the copy of all 32 entries of the new operating bank into
-the new admin bank, one entry in each cycle without an engine fetch.
+**Copy-back.** The switch of a commit toggles ``gcl_oper_bank``, loads the
+``OPER_*`` values and starts the copy of all 32 entries of the new operating
+bank into the new admin bank, one entry in each cycle without an engine fetch.
 ``gcl_copy_busy`` makes mms_txregs refuse admin writes, list reads and commits
-until it falls.
+until it falls. A restart loads only ``OPER_BASE`` and starts no copy, and a
+copy that is running goes on through it.
 
-**Time jumps.** Each time sample is compared with the one before it. A step of
-at most 12 ns forward, also across a second, is normal time. Because every
+**Time steps.** Each time sample is compared with the one before it. A step
+of at most 12 ns forward, also across a second, is normal time. Because every
 candidate being computed lies at least 64 ns after the event that started it,
-such a step can never reach an unsettled one. Any other step is a jump. After
-a jump the engine fires only while every candidate is settled, and keeps doing
-so until it has caught up and nothing is due. A jump back leaves every
-candidate in the future, so the engine waits. A jump forward fires the passed
-events one after another in time order.
+such a step can never reach an unsettled one. Any other step of up to 1,000 ns
+either way is a small step. After it the engine fires only while every
+candidate is settled, and keeps doing so until it has caught up and nothing is
+due. A small step back leaves every candidate in the future, so the engine
+waits. A small step forward fires the passed events one after another in time
+order.
+
+**Time jumps.** A step of more than 1,000 ns (``GCL_SMALL_STEP_MAX``) is a
+time jump. The test reuses the two sums of the 12 ns test, which stage 2
+already forms from registers: the nanosecond difference of the two samples,
+and the new nanoseconds plus the registered 10^9 minus the old ones. Each sum
+is compared with a constant and ANDed with a seconds compare, and the only
+new register beside the sample is the seconds minus one. A step is small when
+the seconds are equal and the difference lies within -1,000 to 1,000, when
+the seconds are one more and the second sum is at most 1,000, or when the
+seconds are one less and the difference is at least 10^9 - 1,000. For
+example, a step from {7 s, 999,999,600 ns} to {8 s, 400 ns} is 800 ns forward:
+the seconds match the registered 7 + 1, and 400 + (10^9 - 999,999,600) = 800
+is not above 1,000. A version that formed the four bounds in stage 1, so that
+stage 2 compared only registers, loaded the stage 1 time register with five
+more adders and left the existing sum 10^9 minus the nanoseconds as the worst
+path of the block, so the compares stay on the sums.
+
+The jump flag sits in stage 2 next to the sample that jumped, so it reaches
+the engine in the cycle in which that sample's events would fire, cycle
+j + 2. In that cycle nothing fires, the list stops, the entry and cycle adders
+are cancelled and the gate register loads ``ADMIN_GATE_STATES`` with hold low,
+which shows from cycle j + 3. Then:
+
+* With a list operating or already restarting, the engine asks
+  mms_gcl_start_time for the restart time, from the jump's sample and the
+  operating base, cycle time and entry 0, and sets ``gcl_restart``. The result
+  is written as the next cycle start of the stopped list, with its entry 0
+  end. While ``gcl_restart`` is set the cycle start is the only list
+  candidate, and when it fires it is the restart. It works as any cycle start
+  (entry 0, entry 1 fetched, the cycle adder started), loads ``OPER_BASE``
+  with its time and sets the list running again, but the bank, the other
+  ``OPER_*`` values and the admin bank stay as they were.
+* With a commit pending, its switch time is computed again by the commit
+  rule, from the pending cycle time and entry 0 and the admin base, which is
+  frozen while the commit is pending. It waits in ``gcl_commit_wait`` until
+  the restart time is known, and ``gcl_again_now`` keeps the time it starts
+  from. That is the jump's sample, except for a commit that arrived in cycle
+  j + 1 or j + 2, which took its own sample at or after the jump and keeps it.
+  With no restart to compute, the request is made at once.
+
+The restart and the switch then meet as any cycle start and switch do. The
+restart fires only while it is strictly earlier than a settled switch time, so
+a switch at or before the restart time fires first, clears ``gcl_restart`` and
+loads its own cycle start over the restart. Until the switch time is known
+after a jump, the engine stays in its catch-up mode and fires nothing that
+could lie after it. The restart time lies at least 2,000 ns (625 cycles) after
+the jump, so normally both are known long before it. Only when ``ptp_time`` passes the
+restart time through further small steps does the restart wait for the switch
+time, up to cycle j + 188.
+
+A commit accepted while the unit computes a restart is held in
+``gcl_commit_wait`` too, with its own sample. ``gcl_restart``
+(``STATUS.RESTART``) is set at the end of cycle j + 2 only when a list was
+operating or restarting, and is cleared when the restart or a switch fires, or
+by a gate disable. A commit during the wait leaves it set.
+``gcl_cnt_time_jump`` pulses once for every jump seen with the gate enabled. A
+result of the start time unit that arrives in the cycle of a new jump is
+dropped, since the jump asks for it again.
 
 **Disable.** The enable and ``ADMIN_GATE_STATES`` pass through the same two
 sample stages as the time before they reach the gate register. While disabled,
@@ -820,6 +903,20 @@ in the seconds difference of the start-time unit, and the routed design has
 +748.1 ps at the slow corner, so none of these paths limits the block after
 layout.
 
+With the time jump logic, synthesis aimed at the full period met its own
+estimate in each of four runs on successive versions of the change, but the
+reported worst slack landed between -120.0 and +33.9 ps, on paths that moved
+from run to run (the input buffer's RAM write, ``link_up`` into the buffer
+head, the stage 1 time sums). Synthesis of this block therefore aims at 96% of
+the period. With the restart through the cycle start, the commit held behind
+it and the time compares taken modulo 2^32 seconds, ``make synth
+SYN_TOP=mms_tx`` gives +111.3 ps (145.0 ps in its estimate with wires, clock
+tree and port buffers), with 32,153 cells and 4,914.3 um2 (30,496 cells and
+4,729.9 um2 before the time jump change). The worst path is the remainder step
+of the start-time unit, whose logic this change did not touch. A run just
+before the modular compares gave +171.5 ps with 31,694 cells, its worst path
+being ``link_up`` into the preemptable buffer.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 50 20
@@ -843,7 +940,7 @@ layout.
      - four candidates in parallel and a select by byte count, from a registered command
      - 157.3 ps or more
    * - gate engine compares and adds on 64-bit times
-     - the compares are registered and used only once settled, the adds take two stages, and the commit's elapsed time and remainder are computed bit-serially
+     - the compares are registered and used only once settled, the adds take two stages, and the commit's elapsed time and remainder are computed bit-serially. The 1,000 ns jump compares reuse the two step sums of the 12 ns test
      - 136.4 ps, the seconds difference in the start-time unit
    * - APB access phase to ``pslverr``, ``prdata`` and the counters
      - decode from registers loaded in the setup phase, the counter clear decoded in the setup phase, counter events registered
@@ -954,8 +1051,10 @@ port is popped in the cycle it is seen, whoever the reader serves. The output
 stage sees the beat queue followed by the row landing in that cycle, so the
 first beat of a frame on an idle egress is taken straight from the landing
 row. It skips the R-TAG of a stripped frame and builds each later beat from
-two octets of two queue entries. STRIP, the output length and the beat counts
-are fixed when the frame's first row read is issued. The lanes past the keep
+two octets of two queue entries. Each frame queue entry holds the output
+length and beat counts both plain and stripped, and STRIP picks one when the
+frame's first beat enters the output stage. A STRIP write therefore misses at
+most the two frames already in the output and skid registers. The lanes past the keep
 of a last beat are zeroed, because a packed row holds the next frame's octets
 there. ``m_rcv_tready`` steers only the output and skid registers.
 
@@ -1040,7 +1139,9 @@ beat 3 and looked up on the generation port of mms_frer_id.
 
 Drops are decided at the edge of the last beat (abort, then length error,
 which includes over 2,000 octets and over 1,994 on a matched stream), and a
-dropped frame rewinds the write pointer. A kept frame is committed two edges
+dropped frame rewinds the write pointer. A frame whose entry is installed at
+the edge of its last beat counts as unmatched for the 1,994-octet rule, as it
+will at its commit. A kept frame is committed two edges
 after its last beat, because a frame of 14 or 15 octets asks for its lookup in
 the cycle after its last beat. The commit writes the descriptor (start beat,
 length, sequence number, tag, VLAN, mask) and advances ``desc_tail``. A
@@ -1236,8 +1337,9 @@ Storage
 
 The three frame buffers go through mms_ram_1r1w_sync, which tiles an array
 over 4,096 bits from 128 x 64 register files (``fakeregfile_128x64``). The
-receive descriptors go through mms_ram_1r1w in flops, and everything else is
-plain registers. The bit counts come from the parameters in the RTL.
+receive descriptors go through mms_ram_1r1w in flops, the receive event stores
+and the gen descriptor queue through mms_regfile, a flop array with several
+combinational read ports, and everything else is plain registers. The bit counts come from the parameters in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1317,8 +1419,8 @@ plain registers. The bit counts come from the parameters in the RTL.
      - flops
    * - elim frame queue
      - 4
-     - 96
-     - 384
+     - 106
+     - 424
      - 1
      - flops
    * - rep beat FIFO
@@ -1353,7 +1455,7 @@ plain registers. The bit counts come from the parameters in the RTL.
      - flops
 
 That makes twenty 128 x 64 register files, 163,840 bits in all. The records
-are the largest flop array at 4,368 bits. Synthesis counts 21,767 registers
+are the largest flop array at 4,368 bits. Synthesis counts 21,818 registers
 in the whole block.
 
 Timing
@@ -1362,9 +1464,10 @@ Timing
 The clock is 3.2 ns at the ASAP7 slow corner, and the block's constraints
 give the neighbouring blocks 30% of the period on every port. On the current
 RTL ``make synth SYN_TOP=mms_frer`` meets timing with a worst setup slack of
-+94.3 ps and no negative endpoint, with 75,620 cells, 21,783 registers and
-17,507.6 um2 (7,398.7 um2 sequential), and +321 ps in its own estimate with
-wires. The table below comes from an earlier run of the same target, made
++267.7 ps and no negative endpoint, with 75,511 cells, 21,818 registers and
+17,501.0 um2 (7,409.0 um2 sequential), and +326 ps in its own estimate with
+wires. Its worst path runs from the recovery engine's decision port register
+to the read address of a receive buffer. The table below comes from an earlier run of the same target, made
 before the latest changes to mms_frer_in, mms_frer_elim and mms_frer_rep, which
 met with +151.0 ps and 75,485 cells. The timing report's wire load is taken from the whole
 area, which is almost four times that of the transmit block, so high fan-out
