@@ -3331,7 +3331,7 @@ Where requests meet
    * - a CLEAR command and an increment of the same counter
      - ordered by the engine. An increment applied before the clear is lost, one after it counts
    * - an install and a ``GEN_SENT`` increment of that stream at the same edge
-     - as for the install and the frame concerned. A frame handled as the old stream counts before the install resets the count
+     - as for the install and the frame concerned. A frame handled as the old stream counts before the install resets the count, and never counts in the new stream's ``GEN_SENT``, even when the install comes between its commit and edge e + 4
    * - two installs of one entry in a row
      - each resets the stream, and the epoch advances by two
    * - a RESET command while the stream's timer runs, or while it is TakeAny
