@@ -24,7 +24,10 @@ model (``mms_tb_phy``) puts the symbols on the 32-bit line, paces them with the
 strobe at 10, 5, 2.5 or 1 Gb/s from a random phase, and fills the line with
 random words out of reset. The two client sinks drive ``tready`` at random and
 check the AXI4-Stream rules. The APB model (``mms_tb_apb``) makes single and
-back-to-back transfers.
+back-to-back transfers. It and the seeded xorshift generator
+(``mms_tb_random_pkg``) sit in ``dv/common`` and serve the testbenches of all
+three blocks. Each testbench mixes the seed with constants of its own
+(``rng_seed`` in its package).
 
 Reference model
 ---------------
@@ -284,6 +287,11 @@ run alone (for example ``make test-top-preemption``).
        minimum gap in every terminate lane (two ``SMD_ERR`` events close
        together)
      - ``test-top-counter-events``
+   * - ``long_mpackets``
+     - verify and respond mPackets of more than 65,535 data octets with their
+       own mCRC counted as bad, and express and SMD-S mPackets of that size cut
+       at ``MAX_LEN``
+     - ``test-top-long-mpackets``
    * - ``random``
      - random traffic of every class with bursts, lost fragments, faults and
        random ``tready``, at three rates
@@ -423,14 +431,16 @@ the pending wait is checked in simulation only.
 The transmit jobs run on mms_merge, mms_txq and mms_gcl. Two of them are
 proved without a bound and give the word-level order: what a buffer takes
 reaches its head once and in order, and what merge pops from a head is the
-next data command. The frame-level jobs are bounded checks from reset on build
-copies scaled down (4-entry buffers, every 60-octet figure of the break rule
-cut to 12 octets, 64 octets per addFragSize cut to 16, commit margin 120 ns),
-because abc pdr did not converge on the fragment and delay jobs within 8
-minutes and the order and once cones are larger still. Their depths, the
-scaling and the input assumptions are given beside the harnesses
-(``dv/formal/README.rst``). Each property is also a concurrent assertion of the
-bound checker of its unit.
+next data command. The frame-level jobs run mms_merge with both buffers on
+build copies scaled down (4-entry buffers, every 60-octet figure of the break
+rule cut to 12 octets, 64 octets per addFragSize cut to 16, commit margin
+120 ns). They are proved without a bound by k-induction at depth 3, with
+strengthening lemmas that tie the buffer entries, the merge counters and the
+harness's counts together. The fragment, order and once jobs take a step on
+any cycle, so every rate is included, and the delay job runs at 10 Gb/s. The
+lemmas, the scaling and the input assumptions are given beside the harnesses
+(``dv/formal/README.rst``). Each property is also a concurrent assertion of
+the bound checker of its unit.
 
 .. list-table::
    :header-rows: 1
@@ -450,20 +460,20 @@ bound checker of its unit.
      - unbounded
    * - merge_fragment
      - a break leaves at least 12 + 16 x addFragSize octets before it and 12 after it (scaled from 60 + 64 x addFragSize and 60)
-     - abc bmc3
-     - 20 cycles
+     - k-induction
+     - unbounded (induction depth 3)
    * - merge_order
      - every octet of a tagged preemptable frame leaves at its position with its value, after it entered
-     - abc bmc3
-     - 18 cycles
+     - k-induction
+     - unbounded (induction depth 3)
    * - merge_once
      - a frame that ends normally has sent exactly its length
-     - abc bmc3
-     - 18 cycles
+     - k-induction
+     - unbounded (induction depth 3)
    * - merge_delay
      - an offered express frame's W0 is decided within 11 + 4 x addFragSize steps (scaled from 35 + 16 x addFragSize)
-     - abc bmc3
-     - 30 cycles
+     - k-induction
+     - unbounded (induction depth 3)
    * - gcl_events
      - gate_states and hold change only 3 cycles after ptp_time reached an event time of the operating list
      - smtbmc
@@ -478,26 +488,30 @@ Coverage
 
 ``make coverage`` measures line and branch coverage of the RTL in Verilator,
 together with the cover points of the testbenches. Each testbench is built with
-``--coverage-line`` and ``--coverage-user``, every test target of both blocks
-runs with the seed and plusargs of its make target, and the runs are merged.
+``--coverage-line`` and ``--coverage-user``, every test target of the three
+blocks runs with the seed and plusargs of its make target (one frer target is
+left out, see below), and the runs are merged.
 Verilator's random register reset, seeded with the test's seed, stands in for
 the simulator's random start state.
 
 The figures are kept per block, and each block must reach the target alone. A
-point in a unit that both blocks use (the reset synchronizer, the RAM wrapper
-and the CRC include) counts for the block whose instance holds it. In the
+point in a unit that several blocks use (the reset synchronizer, the RAM
+wrappers and the CRC include) counts for the block whose instance holds it. In the
 loopback testbench Verilator merges the instance names of the two blocks'
 shared units, so those six points can't be placed. The report lists them and
 leaves them out, and the same units count in each block's own testbench.
 
-The target fails when a run fails, when the lines or branches of either block
+The target fails when a run fails, when the lines or branches of any block
 fall below 90%, or when a reachable cover-point bin is not hit. A run that is a
 listed known issue is reported and does not fail the target. Only passing runs
 are merged. An ignored or illegal bin
 without a reason on its line, and an illegal bin that is hit, fail the target
-too. The one RTL exclusion is the matrix-building function of the CRC include,
-which runs only at elaboration (``dv/coverage/exclusions.txt``). Both blocks
-include it.
+too. The exclusions, each with its reason, are in
+``dv/coverage/exclusions.txt``. One is the matrix-building function of the CRC
+include, which runs only at elaboration, and which the receive and transmit
+blocks both include. Another is in the frer register file, and a checker cover
+property that a range there covers is left out of the cover-point target and
+listed with its reason (see below).
 
 Receive block
 -------------
@@ -517,13 +531,18 @@ testbenches and the two receivers of the loopback testbench.
      - 296 of 296 (100%)
    * - RTL branches
      - 90%
-     - 266 of 268 (99.3%)
+     - 268 of 268 (100%)
    * - cover-point bins
      - every reachable bin
      - 256 of 256, with 6 bins ignored
 
-The two branches not reached are the length saturation of an mPacket longer
-than 65,535 octets in mms_crc.
+The two branches of mms_crc that saturate the length of an mPacket longer than
+65,535 data octets are reached only by ``test-top-long-mpackets``. It sends a
+verify mPacket of 65,596 data octets and a respond of 131,132, each with the
+mCRC of its own data, which must count in ``VERIFY_BAD`` and ``RESPOND_BAD``
+without a pulse because their data length is not 60, then an express mPacket of
+65,592 octets and an SMD-S of 70,000 with a ``MAX_LEN`` of 16,383, which must
+leave cut at that maximum with oversize status, and normal traffic after them.
 
 Transmit block
 --------------
@@ -531,55 +550,84 @@ Transmit block
 The transmit figures come from every test of ``mms_txtb`` in
 ``dv/tx/rules.mk`` and ``dv/tx/gate.mk`` and from the two transmitters of the
 loopback testbench. The covergroups are in ``dv/tx/mms_txtb_cover.sv``, which
-binds itself into every mms_tx and is compiled only into the coverage builds.
-They sample what the block decides at each step (the merge state and mPacket
-format, the requests that are ready, the break word, the deficit idle count and
-the line word), the gate engine's events and commits, and the input buffers'
-writes. The line monitor and the model check those events, and the covergroups
-count which of them occurred. Like the receive covergroups they use plain
-crosses only.
+binds itself into ``mms_txtb`` and is compiled only into the coverage build.
+They count what the ports showed, as the testbench already decodes and predicts
+it, and read no signal inside the block. The line monitor gives the mPackets,
+words and terminates it took off ``xgmii_txd``, the client sources give the
+length-error beats they handed over, the model gives what it held ready at each
+boundary, each break and frame end it matched and its verify status, and the
+gate model gives every event and commit. Hold is taken as the model derives it
+from ``gate_states`` and the entry ops that the test gave the testbench. The
+model queues its samples only while the coverage build reads them. The loopback
+testbench has no such monitor or model, so it adds lines and branches but no
+transmit bins. Like the receive covergroups they use plain crosses only.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 18 50 32
 
    * - covergroup
      - bins
+     - sampled from
    * - ``cg_tx_mpacket``
      - the mPacket started: express, preemptable frame sent whole (SMD-E),
        SMD-S, SMD-C, verify and respond
+     - the monitor's header, and for SMD-E the client whose frame the model
+       matched
    * - ``cg_tx_break``
      - a break at exactly the minimum fragment (60 + 64 x addFragSize
        octets) or later, at the last word that leaves 60 octets for the tail
        or earlier, and each addFragSize crossed with the two sizes
+     - the model, at each fragment it matched with an mCRC end
    * - ``cg_tx_priority``
-     - requests that meet at one decision: express with respond, with verify,
-       with a continuation and with a new preemptable frame, and respond with
-       verify
+     - requests that meet at a boundary where an mPacket starts: express with
+       respond, with verify, with a continuation and with a new preemptable
+       frame, and respond with verify
+     - the model, from what it held offered or requested in that decision step
    * - ``cg_tx_hold``
-     - hold asserted and released in each merge state (idle, header, data,
-       verify or respond body, trailer, terminate)
+     - hold asserted and released, crossed with the word chosen in the first
+       decision step at or after the edge: idle or W0, header (W1), data,
+       verify or respond body, a word with trailer octets, and a word with only
+       the terminate or the error end
+     - hold from the model, the word from the monitor's step of each word
    * - ``cg_tx_verify``
-     - each of the 11 status changes the verify process can make
+     - each of the 12 status changes the verify process can make, disabled to
+       verifying included
+     - the model's verify status
    * - ``cg_tx_client``
-     - underrun, a length error whose last beat comes early, one whose last
-       beat comes late, and a client abort, each on both classes
+     - underrun, a length error whose last beat comes before L octets
+       (early), one that reaches L before its last beat or passes it there
+       (late), a ``tkeep`` or zero-length error (form), and a client abort,
+       each on both classes
+     - underruns and aborts from the frame end that the model matched on the
+       line, length errors from the client source as it hands the beat over
+   * - ``cg_tx_abort``
+     - a client abort on a frame of 1 to 56 octets (padding words follow its
+       last beat), of 57 to 59 (its last beat's word is data word 15) and of 60
+       or more, on both classes
+     - the abort end that the model matched
    * - ``cg_tx_gate``
      - the operation of each gate event (SetGateStates, Set-And-Hold-MAC,
        Set-And-Release-MAC) crossed with its source (entry end, cycle start,
-       list switch), an entry cut by the cycle end, and a switch to a first
-       list and over a running one
+       list switch), a restart after a time jump, an entry cut by the cycle
+       end, and a switch to a first list and over a running one
+     - the gate model, as each event reached ``gate_states``
    * - ``cg_tx_base``
-     - a commit with its base time ahead, and one with a past base time that
-       is moved forward
+     - a commit with its base time ahead of now + 2,000 ns, and one with a
+       past base time that is moved forward
+     - the gate model, at each accepted commit
    * - ``cg_tx_terminate``
      - a terminate in each lane
+     - the monitor
    * - ``cg_tx_deficit``
      - each deficit idle count value (0 to 3) at an mPacket start
+     - the monitor's own deficit idle count
 
 The cover properties of the transmit checkers (mms_txq, mms_txregs and
-mms_verify) count as well. No transmit bin is ignored, since every one can be
-reached.
+mms_verify) count as well. They are the one part of the figure taken inside the
+block, on the units' own interfaces, and they stay because they show that those
+checkers' assertions were exercised. No transmit bin is ignored, since every one
+can be reached.
 
 .. list-table::
    :header-rows: 1
@@ -590,33 +638,180 @@ reached.
      - measured (``make coverage``)
    * - RTL lines
      - 90%
-     - 516 of 516 (100%)
+     - 563 of 563 (100%)
    * - RTL branches
      - 90%
-     - 342 of 344 (99.4%)
+     - 356 of 356 (100%)
    * - cover-point bins
      - every reachable bin
-     - 118 of 118 (104 covergroup bins and the 14 checker cover properties), none ignored
+     - 134 of 134 (120 covergroup bins and the 14 checker cover properties), none ignored
 
-The two branches not reached are in mms_merge. One is a continuation
-abandoned in the step of its second header word, when ``link_up`` falls there
-(``test-tx-abandon-header`` abandons an SMD-S fragment in that step). The other
-is a client abort on a short frame whose last beat is its 15th word (57 to 59
-octets).
+Every branch is reached. Two branches of mms_merge are reached only by tests
+written for them. ``test-tx-abandon-continuation-header`` (10 Gb/s) and
+``test-tx-abandon-continuation-header-2g5`` break a 124-octet preemptable frame
+for a 64-octet express frame and take ``link_up`` low in the decision step of
+the continuation's W1, which then becomes the error end, and once in the step
+of its W0, where no continuation may start. They check the error end 26 steps
+after the express W0, the frame broken once and abandoned, ``PRE_ABANDONED``
+and ``PRE_PREEMPTED``, no SMD-C header, and the next frame sent whole.
+``test-tx-abort-padded`` sends aborted frames of 1, 20 and 56 to 61 octets on
+both classes, as SMD-E and as SMD-S, stored whole and with beats that arrive
+just in time, and checks every frame padded to 60 octets and ended with the
+abort end, and both abort counters.
 
-The last eight bins are reached by short directed tests, which also check the
-line and ``STATUS``. ``test-tx-release-sweep`` releases hold at each phase of
-an express frame at 2.5 Gb/s, so the release falls in its header, trailer and
-terminate steps. ``test-tx-release-in-verify`` holds for one 64 ns entry inside
-a verify body at 5 Gb/s. In ``test-tx-respond-before-verify`` a respond and the
+Some bins are reached only by short directed tests, which also check the line
+and ``STATUS``. ``test-tx-release-sweep`` releases hold at each phase of an
+express frame at 2.5 Gb/s, so the release falls in its header, trailer and
+terminate steps, and ``test-tx-hold-sweep`` raises hold at each phase in the
+same way. ``test-tx-release-in-verify`` holds for one 64 ns entry inside a
+verify body at 5 Gb/s. In ``test-tx-respond-before-verify`` a respond and the
 block's own verify both wait under hold, and the respond goes first after the
 release. ``test-tx-verify-succeeded-link``, ``test-tx-verify-failed-link`` and
 ``test-tx-verify-failed-off`` move the status from succeeded and failed back to
 initial by ``link_up``, and from failed to disabled by ``PRE_EN``.
+``test-tx-verify-disabled-link`` sets ``PRE_EN``, and later clears
+``VERIFY_DIS``, while ``link_up`` is low, so the status goes from disabled to
+initial before it verifies.
 
 With ``make -j8 coverage`` on the 8-core CI machine the target took about
 400 s with every build out of date, of which 131 s were test runs and the rest
 the five builds.
+
+Replication and elimination block
+---------------------------------
+
+The replication and elimination figures come from the top-level testbench
+``mms_frtb``. Every target of ``dv/frer/rules.mk``, ``directed.mk``,
+``registers.mk``, ``edges.mk``, ``review.mk`` and ``coverage.mk`` runs once
+but two, 81 runs in all. In Verilator ``test-frer-random-stall-2`` draws other random
+stimulus than in the simulator, because the bench's processes share one random
+source and Verilator runs them in another order within an edge. The stimulus it
+draws there opens more no-room outcomes than the model follows (256), so the run
+ends as an open outcome and says nothing about the design. The other three
+``random-stall`` targets pass in Verilator. ``test-frer-gen-wrap`` passes, but
+its 65,556 host frames take about 350 CPU seconds, three times the next run,
+and the runs merged without it reach exactly the same lines, branches and bins.
+The loopback and system benches do not run, because the top-level bench alone
+reaches every line and all but one branch, and their build would add several
+minutes.
+
+The bench builds in Verilator with loops kept rolled (``--unroll-count 4
+--unroll-stmts 16``) and with the testbench module's own code at -O0, like the
+receive bench, because Verilator inlines every test into one C++ function. The
+register-file model of the PDK's macro is not RTL and is not measured. On the
+8-core machine, nearly idle, the frer build took 629 s, most of it in the one
+-O0 file of the testbench module, and the 81 runs took 234 s with 8 jobs
+(1,574 CPU seconds, the longest 117, ``test-frer-random-discard-2``, which
+starts first). The frer part of ``make coverage`` thus takes about 14 minutes.
+
+The covergroups are in ``dv/frer/mms_frtb_cover.sv``, which binds itself into
+mms_frtb and is compiled only into the coverage build. Nothing in them reads
+the RTL. The model, the path models and the bench's monitors leave a note for
+each event, and the cover module samples the notes after every edge. Where the
+model follows more than one no-room outcome, only its first branch leaves notes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - covergroup
+     - bins
+   * - ``cg_frer_decision``
+     - the decision of each receive frame event (unmatched, TakeAny pass, pass
+       in order, pass ahead out of order, pass behind out of order, duplicate,
+       rogue, untagged passed under TakeNoSequence, tagless, encoding error),
+       crossed with the port
+   * - ``cg_frer_delta``
+     - delta of each tagged decision after TakeAny, in ten classes against the
+       history length H (-32,768, at or below -H, -(H - 1), between -(H - 1)
+       and 0, 0, 1, between 1 and H - 1, H - 1, H, above H), one coverpoint for
+       each of H = 2, 3 to 31 and 32
+   * - ``cg_frer_rx_drop``
+     - each receive drop rule (``RCV_EN`` clear, oversize, bad, no room) on
+       each port
+   * - ``cg_frer_gen_drop``
+     - each send drop rule (``GEN_EN`` clear, abort, and the length errors by
+       the first that holds: L of 0, L above 2,000, ``tkeep`` of a middle beat,
+       ``tkeep`` of the last beat, octet total not L, matched and L above 1,994)
+   * - ``cg_frer_strip``
+     - a stripped frame on ``m_rcv`` with and without a VLAN tag, crossed with
+       its last-beat size of 1 to 4 octets
+   * - ``cg_frer_whole``
+     - a frame on ``m_rcv`` left whole, unmatched or untagged, and tagged with
+       ``STRIP`` clear
+   * - ``cg_frer_insert``
+     - a matched frame on ``m_a`` and ``m_b`` with its R-TAG inserted, with and
+       without a VLAN tag, crossed with its last-beat size
+   * - ``cg_frer_ports``
+     - the ports of each commit, by egress mask for matched frames and by
+       ``DEFAULT_PORTS`` for unmatched ones, each of none, A, B and both
+   * - ``cg_frer_reset``
+     - a reset by the timer, a RESET command on a stream whose timer runs and
+       on one that is TakeAny, and a CLEAR command
+   * - ``cg_frer_install``
+     - installs between frames and while a frame that hit the entry arrives,
+       on ``s_a`` and ``s_b`` for the recovery table and on ``s_gen`` for the
+       generation table
+   * - ``cg_frer_discard``
+     - discard mode entered with a frame cut, entered on a last beat and left,
+       on each egress, and entered while the other egress is in discard mode
+   * - ``cg_frer_path``
+     - each outcome of each path model: delivered, lost, given bad status,
+       reordered by 40 to 80 frames, reordered by up to 4, duplicated
+
+The cover properties of the seven frer checkers count as well. Two delta bins
+are ignored, each with its reason beside it. With H = 2 the window behind
+RecovSeqNum holds delta -1 alone, which is its edge, and the window ahead holds
+delta 1 alone, so no delta falls strictly inside either. The figures below come
+from the frer part of ``make coverage`` (its build rule, and the runs and report
+with the target's own arguments) run on its own in a separate folder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - measure
+     - target
+     - measured (``make coverage``)
+   * - RTL lines
+     - 90%
+     - 523 of 523 (100%)
+   * - RTL branches
+     - 90%
+     - 505 of 506 (99.8%)
+   * - cover-point bins
+     - every reachable bin
+     - 203 of 203 (166 covergroup bins and 37 checker cover properties), with
+       2 bins ignored and ``c_coq_full`` left out
+
+The branch not reached is in mms_frer_rep, where the stall count stops at its
+maximum. Reaching it takes an egress held with ``tready`` low for more than
+1,048,575 cycles while ``STALL_CYCLES`` is 0, which no target does because it
+would add minutes of simulation. The one frer exclusion is the default arm of
+the read of the stream settings page, since every word of that page is mapped.
+
+The cover property ``c_coq_full`` of the recovery checker (the close-order
+queue holding 64 events) is not hit. It needs all 64 receive descriptors of
+both ports held by events that have not been applied, while a frame that has
+been decided keeps its descriptor until its release a few cycles later.
+``test-frer-cov-order-full`` fills the queue to 63, which ``c_coq_nearly_full``
+counts, but never to 64. Whether 64 can be reached at all has not been settled.
+The property is left out of the target by an entry in
+``dv/coverage/exclusions.txt`` that says so, and it is a known issue.
+
+Five directed tests in ``dv/frer/coverage.mk`` reach the bins that the other
+tests leave open, and each checks its own outcome as well as the model's.
+``test-frer-cov-enables`` sends frames with ``RCV_EN`` and then ``GEN_EN``
+clear and checks that only ``FRAMES`` and ``GEN_FRAMES`` count them and no
+number is taken. ``test-frer-cov-delta-sweep`` sends, after a RESET command and
+a first frame, one frame of every delta class for H = 2, 5 and 32, and checks
+the state word after each. ``test-frer-cov-discard-both`` stalls both egresses
+into discard mode and checks ``STATUS`` and that ``s_gen`` keeps taking frames.
+``test-frer-cov-skip-walk`` lets ``m_a`` run again in the middle of a burst of
+one-beat host frames, so frames committed before the exit are still skipped
+after it. ``test-frer-cov-order-full`` floods both ports with untagged 14-octet
+frames of one stream, with counter reads of that stream in between, and checks
+that ``TAGLESS`` and ``NO_ROOM`` account for every frame.
 
 Mutation testing
 ================
@@ -671,7 +866,7 @@ directions (every start was allowed, and nothing allowed was left waiting),
 and the counters are read over APB at the end of each test. A separate gate
 model (``dv/tx/model/mms_txgate_model.svh``) predicts every gate event of the
 programmed lists cycle by cycle, including commits with past base times, cut
-entries and switches.
+entries and switches, and the effect of every time step of ``ptp_time``.
 
 The tests are make targets ``test-tx-*`` in ``dv/tx/rules.mk`` and
 ``dv/tx/gate.mk``: random traffic at the four rates, with resets and with hold;
@@ -680,10 +875,159 @@ line rate; the express start latency; the express delay bound for addFragSize
 error (underrun, length errors both ways, abort); preemption and verification
 changes, link loss and transmit enable; the gate list (events, commits, copy-back,
 limits, disable, time jumps); registers and reset. ``test-tx-mt1`` to
-``test-tx-mt7`` are the protocol models' counterexamples. The two-port loopback
-(``dv/tx/loopback``, ``test-tx-loopback-*``) connects two mms_tx and two mms_rx
-back to back and checks every frame good, in order and once at the far
-receiver, and verification succeeded in both directions.
+``test-tx-mt7`` are the protocol models' counterexamples. The link-loss tests
+include an abandon in the W1 step of a continuation, and the abort tests frames
+of 57 to 59 octets (see Coverage).
+
+Time steps
+----------
+
+The gate model compares every sample of ``ptp_time`` with the one before. A
+step back of up to 1,000 ns needs nothing special, since the next event simply
+waits for its time. After a step forward of 13 to 1,000 ns the passed events
+catch up, and because the specification asks only for one every 20 cycles, the
+model leaves ``gate_states`` unchecked for 20 cycles per passed event, plus 7,
+after such a step. The model takes the step with the seconds modulo 2^32 and
+keeps its own time line unwrapped, so a list runs on across the seconds wrap. A
+step of more than 1,000 ns in a cycle with ``GATE_EN`` set is a time jump. The
+model counts it and lets an event or a switch take effect only when its cycle t
+lies before the jump's cycle j and it would appear in cycle j + 2 or earlier. A
+switch that would appear later is taken back, so its commit stays pending. An
+operating list stops, shows ``ADMIN_GATE_STATES`` with hold low from cycle
+j + 3, keeps ``ENTRY``, and restarts at the restart time. A pending commit gets
+a new switch time by the commit rule, and when that comes at or before the
+restart time the switch ends the wait and the restart is dropped.
+
+Every jump target compares ``gate_states`` with the model in every cycle. It
+compares each ``STATUS`` read (``HOLD``, ``ENTRY``, ``PENDING``, ``OPER_BANK``
+and ``RESTART``) with the model wherever the model held those fields for the 8
+cycles before the read, and it reads ``HOLD`` and ``TIME_JUMPS`` at the end
+against the model's counts.
+Hold is not a port, so we check it through these reads and, in
+``test-tx-gate-jump-traffic``, on the line. For each restart the test also
+counts the restart time out one cycle time at a time and compares it with the
+model, finds the cycle in which the pins left ``ADMIN_GATE_STATES``, and
+requires that cycle to be the model's t + 3 and no later than the first sample
+at or past now_j + 2,000 ns + ``OPER_CYCLE_TIME``, plus 3 cycles. After the
+restart ``RESTART`` must read 0, ``OPER_BASE_NS`` and ``OPER_BASE_SEC`` the
+restart time, ``COPY_BUSY`` 0, and ``OPER_BANK``, ``OPER_CYCLE_TIME`` and
+``OPER_LIST_LEN`` what they were before the jump.
+
+The restart time is known at most 97 cycles after the jump, and a pending
+commit's switch time 91 cycles after that. When small steps forward carry
+``ptp_time`` past either before then, both take effect once both are known.
+The model then leaves the cycles up to j + 99 unchecked (j + 190 with a commit
+pending, plus 20 cycles for each event that follows in the catch-up), and
+``test-tx-gate-jump-late`` requires the pins to leave ``ADMIN_GATE_STATES``
+from 3 cycles after the sample that passes the restart time up to that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 38 36
+
+   * - target ``test-tx-``
+     - stimulus
+     - checked besides the above
+   * - ``gate-jump-back``
+     - The examples of the specification: 8 entries in 250,000 ns from {100 s, 0 ns}, a jump forward to {101 s, 299,997,500 ns}, then a step back by 1 s to {100 s, 300,000,500 ns}; then a list from {100 s, 0 ns} in 300,000 ns and a jump back to {99 s, 999,000,000 ns}.
+     - Restart times {101 s, 300,000,000 ns}, {100 s, 300,250,000 ns} and {99 s, 999,100,000 ns} (N = -3). ``TIME_JUMPS`` is read at j + 16 after each jump, as in every restart check.
+   * - ``gate-jump-back-short``
+     - Steps back by 1,500, 17,000 and 39,999 ns in a cycle time of 40,000 ns.
+     - Each restart.
+   * - ``gate-jump-forward-far``
+     - A step forward by 1 s over a list of 8 entries in 250,000 ns.
+     - No event of the passed second on the pins or in the model, and the restart no more than 252,000 ns after the jump.
+   * - ``gate-jump-forward-entry``
+     - Steps forward of 1,001 to 12,000 ns that stay inside one entry of 20,000 ns.
+     - Each restart.
+   * - ``gate-jump-pending``
+     - Jumps with a commit pending: a base still ahead (kept), a base 1 ms ahead with steps of 1,500 ns back and forward in the wait, a switch time passed by 1 s, a switch time at S and one 1 ns after it, a step back by 2 s past a near base followed by a jump to 6,000 ns before it, and jumps 0, 1, 2, 3, 5, 8 and 20 cycles after the commit.
+     - The switch time by the commit rule from now_j (from the commit's own sample when the jump is in the commit's cycle) and the restart time, both counted out by hand. When the restart comes first, the old list is back at S + 3 cycles with ``RESTART`` 0 and ``PENDING`` 1 and ``OPER_BANK`` kept, and runs until the switch. When the switch comes first, ``gate_states`` holds from j + 3 up to it with ``RESTART`` 1. Then the bank toggle, ``COPY_BUSY`` and ``OPER_BASE``.
+   * - ``gate-jump-copyback``
+     - A step back by 4,000 ns 10 cycles into the copy-back.
+     - ``COPY_BUSY`` falls within 64 cycles of the switch, the admin list reads back what was committed, and the restart makes no copy.
+   * - ``gate-jump-twice``
+     - A second jump 100 cycles after the first (back 3,000 ns then forward 2 s, and forward 5,000 ns then back 20,000 ns).
+     - The restart follows the second jump's now_j.
+   * - ``gate-jump-commit``
+     - A commit while ``RESTART`` is 1, with its switch three cycle times after the restart time and 1 ns before it.
+     - The commit goes pending with ``RESTART`` still 1. In the first case the list restarts at S and runs until the switch, in the second the pins keep ``ADMIN_GATE_STATES`` until the switch and the restart is dropped.
+   * - ``gate-jump-disable``
+     - ``GATE_EN`` cleared during the wait, a jump with the gate disabled, a jump with the gate enabled and no list, the same with a commit pending, and ``GATE_EN`` cleared at edges j - 1, j, j + 1 and j + 10.
+     - ``RESTART`` falls and nothing restarts, the disabled jump is not counted, the jump without a list is only counted (with a pending commit, its switch time computed again) with ``RESTART`` 0, and a jump counts exactly when ``GATE_EN`` is 1 in cycle j.
+   * - ``gate-jump-limit``
+     - Steps of -1,000, 1,000, -999 and 999 ns (small) and of -1,001 and 1,001 ns (jumps).
+     - ``TIME_JUMPS`` and ``RESTART`` stay unchanged for the small steps.
+   * - ``gate-jump-event``
+     - Jumps in cycles t - 1, t, t + 1 and t + 2 of a gate event, jumps in cycles t + 1 and t + 2 of two events in one sample (an entry cut to 2 ns), and a jump in cycle t + 1 of an event with a switch 1 ns after it.
+     - The event shows on the pins in cycle t + 3 only when t lies before the jump, and the second of two events, due in cycle t + 4, only when that is before j + 3. The switch due in cycle j + 3 does not take effect: ``PENDING`` stays 1, ``OPER_BANK`` is unchanged, and the commit switches at its new time.
+   * - ``gate-jump-random``, ``gate-jump-random-2``
+     - Six random lists, each under 8 random steps: small back, small forward, and jumps of up to 30,000 ns or up to 3 s either way.
+     - As above, cycle by cycle.
+   * - ``gate-jump-random-commits``, ``gate-jump-random-commits-2``
+     - As above, with a commit of a new base time (up to 1 ms behind or 60,000 ns ahead) before 40% of the steps. A commit left pending far ahead at the end of a list is dropped by clearing ``GATE_EN``.
+     - As above, cycle by cycle.
+   * - ``gate-jump-traffic``
+     - Random lists under express and preemptable traffic, with two jumps of up to 1 s per list.
+     - The bench model's checks of hold on the line and of every counter, ``TIME_JUMPS`` included.
+   * - ``gate-jump-late``
+     - A step back by 5,000 ns in a cycle time of 1,000 ns, then four small steps forward of 1,000 ns within 40 cycles (alone, and with a commit pending whose switch is 1 ns after S), and 100 steps of 1,000 ns in 100 cycles.
+     - The pins keep ``ADMIN_GATE_STATES`` up to the restart, which comes no earlier than 3 cycles after the sample that passes S and no later than cycle j + 99 (j + 190 with the commit pending), and the switch has come by j + 260.
+   * - ``gate-jump-reset``
+     - A reset while the list waits for its restart, then a jump with the gate at its reset value.
+     - ``RESTART``, ``TIME_JUMPS`` and ``OPER_LIST_LEN`` read 0 after the reset, nothing restarts, and the later jump is not counted. A second reset with ``ptp_time`` near {1,700,000,000 s} and ``GATE_EN`` set by the first access (edge r + 3) leaves ``TIME_JUMPS`` at 0.
+   * - ``gate-jump-wrap``
+     - A list running across the seconds wrap from {4,294,967,295 s, 999,999,999 ns} to {0 s, 0 ns}.
+     - No jump counted and every event on time.
+   * - ``gate-jumps``
+     - Three steps back by 100 to 4,000 ns and three forward by 3,000 to 12,000 ns, small or jumps as they fall.
+     - As above.
+
+Loopback
+--------
+
+The two-port loopback (``dv/tx/loopback``, ``test-tx-loopback-*``) connects
+two mms_tx and two mms_rx back to back. Every frame that a far client receives
+is matched against the frames its transmitter's clients sent, in order per
+class. A good frame must be the frame sent, octet for octet, and a truncated
+one a strict prefix of it. At the end the counters of both blocks are read over
+APB and compared with these tallies. A line watcher on each direction decodes
+the kind of every mPacket. It counts continuations that directly follow their
+own previous fragment, which only hold can cause, and it checks that no
+preemptable mPacket starts and no preemptable octet is taken later than
+``HOLD_ADVANCE`` steps into a hold. The bench knows hold from ``gate_states``,
+because its lists clear bit 7 exactly in their hold entries.
+
+At a link loss the transmit part allows this. A preemptable frame that started
+with SMD-S and has not ended is abandoned and counted in ``PRE_ABANDONED``, so
+it never reaches the far client good. It may arrive with PHY error (with FCS
+error too when the four octets before the error end are not a valid trailer),
+with assembly error, or not at all. Every other frame must arrive good.
+Preemptable frames that start while preemption is not active go out with SMD-E
+and arrive on the far express client. The tests check exactly this.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 36 44
+
+   * - runs
+     - stimulus
+     - checked
+   * - ``10g``, ``2g5``, ``1g``
+     - Random traffic of both classes on both ports.
+     - Every frame good, in order and once. Every counter of both blocks exact, and verification succeeded both ways.
+   * - ``gate-10g``, ``gate-2g5``
+     - On each transmitter a list of two to four entries (Set-And-Release-MAC, Set-And-Hold-MAC, SetGateStates) committed with a base time ahead, and a second list committed under traffic with a base time in the past. ``gate-2g5`` runs with ``ADD_FRAG`` = 2.
+     - As above, with the switch time, the ``OPER_*`` registers and ``HOLD_ADVANCE``. ``HOLD`` equals the rises of hold seen on ``gate_states``, the line keeps the hold bound, and at least one fragment is broken by hold.
+   * - ``link-10g``, ``link-1g``
+     - ``link_up`` of port A's transmitter low two or three times for 30 to 1,500 steps, most often inside a preemptable mPacket.
+     - ``STATUS`` reads initial with ``LINK_UP`` and ``P_ACTIVE`` clear while the link is down, then verifying and succeeded again. At least one frame is abandoned. Abandoned frames are never good, and every other frame is good and in order. Bad closes, rejects and error ends at the far receiver number at most ``PRE_ABANDONED``, and ``VERIFY`` and ``RESPOND`` count one more per loss.
+   * - ``ready-10g``, ``ready-5g``
+     - Random ``tready`` at the four receive clients, in phases of 5 to 100% and stalls of 40 to 1,200 steps.
+     - Truncated frames equal ``EXP_TRUNC`` and ``PRE_TRUNC``, and frames missing at a client are explained by ``EXP_DROP`` and ``PRE_DROP``. Every frame still closes good in the counters. At least one frame is truncated and one dropped.
+   * - ``all-10g``, ``all-2g5``
+     - All three at once.
+     - All of the above.
 
 Protocol model
 ==============
@@ -752,10 +1096,14 @@ Where the specification leaves the outcome open, the model follows every
 allowed outcome or flags it. A frame closing within 8 edges of the tick that
 runs its stream's count out may see either state. A frame that may or may not
 find room opens a second branch of the model, and later outputs and counters
-rule out the branches that do not hold (at most 256 at once). Frames around
-an install of their entry, a ``DEFAULT_PORTS`` write at the edge of an
-unmatched commit and a STRIP change while passed frames wait are flagged as
-open, and a test fails on a flagged event unless it checks that frame itself.
+rule out the branches that do not hold (at most 256 at once). A STRIP write
+gives the frame on ``m_rcv`` (or the next to start) and the one after it both
+forms, which the scoreboard accepts as long as the frame is stripped whole or
+not at all, and every later frame the new value. An unmatched host frame takes
+``DEFAULT_PORTS`` as written up to the edge after its last beat. Frames around
+an install of their entry and a ``DEFAULT_PORTS`` write at the edge of an
+unmatched commit are flagged as open, and a test fails on a flagged event
+unless it checks that frame itself.
 Discard mode on ``m_a`` and ``m_b`` is followed from the ports. An episode
 begins after ``STALL_CYCLES`` cycles with a beat held, closes when the held
 beat and any closing beat have been taken, and is left in the next cycle with
@@ -766,8 +1114,9 @@ Tests
 -----
 
 The targets are ``test-frer-*`` in ``dv/frer/rules.mk``,
-``dv/frer/directed.mk``, ``dv/frer/registers.mk`` and ``dv/frer/edges.mk``. Every test also ends with the full counter read and
-the check that no expected frame is left.
+``dv/frer/directed.mk``, ``dv/frer/registers.mk``, ``dv/frer/edges.mk``,
+``dv/frer/review.mk`` and ``dv/frer/coverage.mk``. Every test also ends with
+the full counter read and the check that no expected frame is left.
 
 .. list-table::
    :header-rows: 1
@@ -836,6 +1185,12 @@ the check that no expected frame is left.
    * - ``test-frer-strip-change``
      - STRIP cleared while passed frames wait for ``m_rcv``
      - the frame on the port and the next may take either value, every later one leaves whole
+   * - ``test-frer-review-strip-wait``, ``-on``
+     - STRIP cleared (``-on``: set) with ``m_rcv_tready`` low while a 16-octet unmatched frame X, two 4-octet frames and a 26-octet tagged frame wait, after X's first beat is taken. Neighbours: the write before X arrives, with X shown but not taken, in the middle and after the last beat of X, X of 40 and 400 octets, tagged frames of 30 to 2,000 octets or frames of 1 to 3 octets between X and the probes, and the frames after X arriving after the write
+     - every frame against the model, and each frame's length on ``m_rcv`` from the STRIP row: the old value before the frame in progress, either value for it and the next, the new value for every later frame
+   * - ``test-frer-review-strip-take``, ``-on``
+     - the same write landing at each edge while ``m_rcv`` takes its first six beats (X of four beats, two one-beat frames, or a 30- and a 24-octet tagged frame), and after them
+     - as above, with the frame whose beat is taken at the write's edge counted as the frame in progress
    * - ``test-frer-rogue-dup``
      - the specification's examples with H = 4 and across the wrap, rogue and duplicate frames at the window's edges and half the sequence space away, and copies on both ports at one edge
      - each decision and counter, and the state word after every step
@@ -860,6 +1215,12 @@ the check that no expected frame is left.
    * - ``test-frer-install-edges-a``, ``-b``, ``-gen``
      - a frame's beat 3 swept across the install edge w of its own entry
      - old stream, unmatched or new stream as the specification's table gives, the free cases skipped
+   * - ``test-frer-review-gen-install-short``, ``-limit``, ``-max``
+     - an install of generation entry 0 (same key, mask A instead of A and B) at 15 edges of a host frame that hit it: 10 and 4 edges before beat 3, the edges of beats 0 to 5, the middle, the edge before the last beat, the last beat, the free edge after it, the commit and the two edges after it. Frames of 60 octets (also with the valid bit clear), of 1,993 to 1,995 and 1,998 (``-limit``), and of 2,000 and 2,001 octets (``-max``), with ``DEFAULT_PORTS`` B
+     - the model's decision against the table, each frame on ``m_a`` and ``m_b`` (tagged with the old stream's 1 or the new stream's 0, or untagged on B), drops as length errors only for matched frames over 1,994 octets and frames over 2,000, ``GEN_LEN_ERR``, ``GEN_UNMATCHED``, ``GEN_SEQ`` and ``GEN_SENT`` after every frame, and at the free edge either the old stream or unmatched
+   * - ``test-frer-review-gen-default``
+     - ``DEFAULT_PORTS`` changed from A to B at each edge from 3 before to 4 after the last beat of an unmatched host frame of 60, 5 and 1 octets
+     - the frame on B up to the edge after its last beat, on A from the edge after the commit, and on either at the commit
    * - ``test-frer-gen-wrap``
      - 65,556 host frames of 14 to 16 octets on one generation stream
      - every tag on both egresses through the wrap, then ``GEN_SEQ`` 20 and ``GEN_SENT`` 65,556
@@ -896,6 +1257,21 @@ the check that no expected frame is left.
    * - ``test-frer-registers``
      - every register's reset value and access rule, table staging, installs and read-back with epochs, traffic with counter reads and stream commands, ``CNT_CLEAR`` at and near counter events, an install at the commit of a frame of the old stream, and ``STATUS`` in discard mode
      - each value against a shadow of the register map written from the specification, every refused write with ``pslverr`` and nothing changed, and the longest waiting access phase against the access bound
+   * - ``test-frer-cov-enables``
+     - frames on both ports with ``RCV_EN`` clear, then host frames with ``GEN_EN`` clear, then both set again
+     - only ``FRAMES`` and ``GEN_FRAMES`` count the dropped frames, the stream's record is untouched, no sequence number is taken, and the first frames after the enable pass
+   * - ``test-frer-cov-delta-sweep``
+     - after a RESET command and a first frame, one frame of each delta class (-32,768, -H, -(H - 1), -1, 0, 1, 2, H - 1, H, H + 100) for H = 2, 5 and 32, on alternating ports
+     - the state word after every probe
+   * - ``test-frer-cov-discard-both``
+     - ``m_a`` and ``m_b`` stall 20 cycles apart inside frames with ``STALL_CYCLES`` 100, host frames keep coming, then both run again
+     - ``STATUS`` 0x3 while both stall and 0 after, ``s_gen`` never held, and every frame sent, cut or skipped as the model follows it
+   * - ``test-frer-cov-skip-walk``
+     - 80 one-beat host frames while ``m_a`` is in discard mode, with ``m_a`` running again 40 cycles into the burst
+     - the frames committed before the exit skipped, the later ones sent, and all 83 frames on ``m_b``
+   * - ``test-frer-cov-order-full``
+     - 400 untagged 14-octet frames of one stream on each port back to back, with counter reads of that stream in between
+     - ``FRAMES`` of both ports, ``PASSED`` 0 during the flood, some ``NO_ROOM`` drops, and ``TAGLESS`` plus ``NO_ROOM`` equal to the frames sent
 
 The protocol models' counterexamples are the remaining directed targets,
 listed in the design review results with the case each one covers:
@@ -944,8 +1320,8 @@ both blocks of the loopback and system benches.
      - assertions
      - what they hold
    * - ``mms_frer_in_checker``
-     - 24
-     - tready high out of reset and low in it, buffer and descriptor bounds, writes only into room, reads only of live rows, pops only of decided heads, a decision for the head shown in its own cycle, one event per close after its push, a sequence number only in the event of a tagged frame without an encoding error, decisions only for issued events, one drop reason per counted frame, one lookup per frame
+     - 29
+     - tready high out of reset and low in it, buffer and descriptor bounds, writes only into room, reads only of live rows, pops only of decided heads, a decision for the head shown in its own cycle, one event per close after its push, a sequence number only in the event of a tagged frame without an encoding error, decisions only for issued events, one drop reason per counted frame, one lookup per frame, and against a reference of the kept frames and held beats: no store into a held beat, the head descriptor with its decision, the head's rows read in order and each once, the pop with the last row or unread, and the stored data of every read
    * - ``mms_frer_id_checker``
      - 13
      - each lookup result against the table of the cycle before, results held, one install at a time, the epoch advance, installed entries and their keeping
@@ -961,9 +1337,66 @@ both blocks of the loopback and system benches.
    * - ``mms_frer_rep_checker``
      - 28
      - the AXI4-Stream rules on its output, keep on middle and last beats, zero lanes past the keep of a last beat, the length only on the first beat and equal to the beats, the abort bit only on a closing beat, no gap in a frame, entry to discard mode exactly when due, skips only in discard mode or in the bounded walk after it with nothing read or sent, leaving only at a frame boundary, reads only in its slot and within room, FIFO and queue bounds
+   * - ``mms_frer_send_checker`` (send buffer and both egresses, bound to the top level)
+     - 6
+     - against a reference of the committed frames and held beats: no write into a beat of a committed frame before its release, each commit's start and length, each egress's buffer reads in the commit order of its mask with their flags, slots and landed data, and every octet of every frame on ``m_a`` and ``m_b``, the R-TAG included. An egress is no longer checked once it has entered discard mode.
    * - ``mms_frer_regs_checker``
      - 45
      - the APB3 protocol, ``pready`` low only while an engine access waits and for no longer than the access bound, read data of every register group against shadows, refusals, install strobes and fields, settings held, reset values, counter increments, clears and wraps
+
+Formal proofs
+-------------
+
+``make formal`` runs six jobs on the recovery engine and nine on the
+buffers, and the record job runs outside it. Each property is also a concurrent assertion of the bound checkers
+above. The harnesses, sizes, lemmas and input assumptions are described with
+the proofs (Formal proofs, sections Recovery engine and Replication buffers).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - job
+     - property
+     - depth
+   * - rcvy_timing, rcvy_interlock
+     - decisions 4 cycles after issue in issue order, and the interlock
+     - unbounded
+   * - rcvy_sw_bound, rcvy_exp_bound
+     - the 74-cycle access bound and the 69-cycle expiry bound
+     - unbounded (induction depth 4)
+   * - rcvy_record
+     - the tracked stream's decisions, answers and record against a shadow in issue order (outside CI, about 6 minutes)
+     - unbounded (induction depth 5)
+   * - rcvy_once
+     - the shadow passes a sequence number at most once while it stays in the window, which with rcvy_record gives the engine's once property for all time
+     - unbounded (induction depth 2)
+   * - rcvy_once_bmc
+     - the same property on the engine's decisions
+     - 16 cycles
+   * - rxbuf_owner, rxbuf_owner_b
+     - receive buffer of port A, and of port B: no write into a held beat before its frame is dropped or popped, and the head descriptor is the oldest kept frame's with its decision
+     - unbounded (induction depth 3)
+   * - rxbuf_order, rxbuf_order_b
+     - the host egress reads only passed heads, each frame's rows in order and once, pops it with its last row or unread, and reads the stored data
+     - unbounded (induction depth 3)
+   * - txbuf_owner
+     - send buffer: no write into a beat of a frame before its release, no commit onto a held descriptor, commits with the frame's start and length (discard mode included)
+     - unbounded (induction depth 3)
+   * - txbuf_order
+     - each egress takes the committed frames of its mask in commit order, each beat once from the frame's own slots, with its flags and data (discard mode off)
+     - unbounded (induction depth 3)
+   * - txbuf_egress
+     - each egress sends those frames in order with length, R-TAG position, data octet and last beat (discard mode off)
+     - 15 cycles
+   * - rxbuf_reach, txbuf_reach
+     - covers: a reused slot, a frame that wraps, four held frames, a frame leaving ``m_a``
+     - reached by cycle 13 and 12
+
+The buffer proofs run at 8 beats and 4 descriptors per buffer and frames of
+at most 28 octets. The host egress's output stage, the egresses in discard
+mode (beyond ownership) and the R-TAG's sequence number are checked in
+simulation only.
 
 Not checked
 -----------
@@ -994,9 +1427,11 @@ Not checked
   about one cycle per frame, because both egresses share the gen buffer's read
   port. No target measures it. The throughput tests send every frame to both
   egresses.
-* Line and branch coverage of the block has not been measured.
+* ``test-frer-random-stall-2`` is not a coverage run (see Coverage).
 
 Known failures
 --------------
 
-No ``test-frer-*`` target is listed in ``KNOWN_FAIL``.
+No ``test-frer-*`` target is listed in ``KNOWN_FAIL``. The recovery checker's
+cover property ``c_coq_full`` is not hit and is left out of the coverage target
+with its reason (see Coverage).

@@ -275,6 +275,8 @@ module mms_frer_rcvy_issue_checker (
   cover property (@(posedge clk) disable iff (!rst_n) &iss_exp_wait_q);
   c_coq_full :
   cover property (@(posedge clk) disable iff (!rst_n) int'(level) == FR_ORDER_DEPTH);
+  c_coq_nearly_full :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(level) == FR_ORDER_DEPTH - 1);
   c_sw_and_expiries :
   cover property (@(posedge clk) disable iff (!rst_n) iss_sw_wait_q && (|iss_exp_wait_q));
 

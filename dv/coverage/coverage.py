@@ -54,14 +54,15 @@ def run_one(name, binary, args, out, timeout):
 
 
 def read_suite(spec):
-    """The runs of one test fragment: MACRO:RULES:BINARY, each call MACRO(NAME,[TEST,]SEED,PLUSARGS)."""
-    macro, rules, binary = spec.split(":")
+    """The runs of one test fragment: MACRO:RULES:BINARY[:PREFIX], each call MACRO(NAME,[TEST,]SEED,PLUSARGS).
+    PREFIX names the targets of a fragment that calls a macro defined in another file."""
+    macro, rules, binary, *given = spec.split(":")
     call = re.compile(r"^\$\(eval \$\(call " + re.escape(macro) + r",(.*)\)\)\s*$")
     target_name = re.compile(r"^(test-[\w-]*)\$\(1\)\s*:")
-    prefix, runs = None, []
+    prefix, runs = (given[0] if given else None), []
     for line in open(rules):
         match = target_name.match(line.strip())
-        if match:
+        if match and not given:
             prefix = match.group(1)
         match = call.match(line.strip())
         if match:
@@ -91,15 +92,21 @@ def read_suite(spec):
 
 def command_run(options):
     runs = [run for spec in options.suite for run in read_suite(spec)]
+    skipped = [run for run in runs if run[1] in options.skip.split()]
+    runs = [run for run in runs if run not in skipped]
+    for name, target, _, _ in skipped:
+        print(f"{name}: left out of the coverage runs")
+    for target in set(options.skip.split()) - {run[1] for run in skipped}:
+        fail(f"coverage: {target} is to be left out but no suite has it")
     for spec in options.unit:
         name, target, binary, *args = spec.split(":")
         runs.append((name, target, binary, " ".join(args).split()))
     for folder in ("data", "logs"):
         os.makedirs(os.path.join(options.out, folder), exist_ok=True)
 
-    # Longest first, so that the campaign does not start last
+    # Longest first, so that the campaign and the runs named as long do not start last
     start = time.time()
-    runs.sort(key=lambda run: "campaign" not in run[0])
+    runs.sort(key=lambda run: "campaign" not in run[0] and run[1] not in options.first.split())
     with ThreadPoolExecutor(max_workers=options.jobs) as pool:
         results = list(pool.map(lambda run: run_one(run[0], run[2], run[3], options.out, options.timeout), runs))
     counts = {"passed": 0, "failed": 0, "known": 0}
@@ -114,7 +121,7 @@ def command_run(options):
               f"{name}: FAIL ({why}), log in {options.out}/logs/{name}.log")
     print(f"coverage runs: {counts['passed']} passed, {counts['failed']} failed,"
           f" {counts['known']} known issues, in {time.time() - start:.0f} s")
-    return 1 if counts["failed"] else 0
+    return 1 if counts["failed"] or failures else 0
 
 
 def read_filelist(path):
@@ -175,7 +182,9 @@ def read_points(path, blocks):
 
 
 def read_exclusions(path):
-    """Each line: file | text of the first line | text of the last line, or - | reason."""
+    """Each line: file | text of the first line | text of the last line, or - | reason. Where the
+    first text is on several lines, ANCHOR ... TEXT takes the first line with TEXT from the one
+    line with ANCHOR on."""
     ranges = []
     for number, line in enumerate(open(path), 1):
         if not line.strip() or line.startswith("#"):
@@ -187,9 +196,14 @@ def read_exclusions(path):
         name, first, last, reason = fields
         if not os.path.exists(name):
             sys.exit(f"{where} no file {name}")
-        starts = [index for index, text in enumerate(source(name), 1) if first in text]
-        if len(starts) != 1:
+        anchor, _, first = first.rpartition(" ... ")
+        anchors = [index for index, text in enumerate(source(name), 1) if anchor in text] if anchor else [1]
+        if len(anchors) != 1:
+            sys.exit(f"{where} '{anchor}' is on {len(anchors)} lines of {name}")
+        starts = [index for index, text in enumerate(source(name), 1) if first in text and index >= anchors[0]]
+        if not starts or (not anchor and len(starts) != 1):
             sys.exit(f"{where} '{first}' is on {len(starts)} lines of {name}")
+        starts = starts[:1]
         ends = [starts[0]] if last == "-" else \
             [index for index, text in enumerate(source(name), 1) if index >= starts[0] and last in text]
         if not ends:
@@ -246,6 +260,11 @@ def command_report(options):
             left_out.append((block, point["h"], point["bin_type"], count, reason, f"{name}:{line}"))
         elif kind == "v_covergroup":
             groups[block, point["h"].rsplit(".", 1)[0]].append((point["h"].rsplit(".", 1)[1], count))
+        elif kind == "v_user" and excluded(ranges, name, int(point.get("l", 0))):
+            # A cover property in an exclusion range is left out with the range's reason
+            reason = next(entry[3] for entry in ranges
+                          if entry[0] == name and entry[1] <= int(point.get("l", 0)) <= entry[2])
+            left_out.append((block, point.get("o", ""), "excluded", count, reason, f"{name}:{point.get('l')}"))
         elif kind == "v_user":
             groups[block, os.path.basename(name).replace(".sv", "")].append((point.get("o", ""), count))
 
@@ -323,12 +342,14 @@ def command_report(options):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("command", choices=("run", "report"))
-    parser.add_argument("--suite", action="append", default=[], help="MACRO:RULES:BINARY")
+    parser.add_argument("--suite", action="append", default=[], help="MACRO:RULES:BINARY[:PREFIX]")
     parser.add_argument("--unit", action="append", default=[], help="NAME:MAKE_TARGET:BINARY[:PLUSARGS]")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=1500)
     parser.add_argument("--known-fail", default="")
+    parser.add_argument("--skip", default="", help="test targets of the suites that are not run")
+    parser.add_argument("--first", default="", help="test targets to start first, the longest runs")
     parser.add_argument("--data", default="build/coverage/merged.dat")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--rtl", default="rtl/")

@@ -170,7 +170,7 @@ module mms_frtb;
       .tkeep (m_b_tkeep)
   );
 
-  mms_frtb_apb u_apb (
+  mms_tb_apb u_apb (
       .clk    (clk),
       .psel   (psel),
       .penable(penable),
@@ -237,6 +237,7 @@ module mms_frtb;
     int len_field;
     bit abort;
     bit keep_error;
+    bit keep_error_middle;
   endclass
 
   frtb_inbound in_a, in_b, in_gen;
@@ -264,7 +265,10 @@ module mms_frtb;
     if (last) begin
       if (!(keep inside {4'h1, 4'h3, 4'h7, 4'hF})) in.keep_error = 1;
       valid_lanes = keep[3] ? 4 : keep[2] ? 3 : keep[1] ? 2 : 1;
-    end else if (keep !== 4'hF) in.keep_error = 1;
+    end else if (keep !== 4'hF) begin
+      in.keep_error = 1;
+      in.keep_error_middle = 1;
+    end
     if (!gen) check(!in.keep_error, "the bench sends only legal tkeep on s_a and s_b");
     for (int lane = 0; lane < valid_lanes; lane++) in.frame.data.push_back(data[8*lane+:8]);
     if (last) begin
@@ -329,6 +333,7 @@ module mms_frtb;
     list.delete();
     list.push_back(model);
     foreach (forks[i]) list.push_back(forks[i]);
+    foreach (list[i]) list[i].noting = i == 0;
   endfunction
 
   // Keep the branches whose flag is set, the first of them as the model
@@ -490,6 +495,21 @@ module mms_frtb;
     compare_frame(which, o);
   endfunction
 
+  // An install while a frame that hit the entry arrives: 1 on s_a, 2 on s_b, 3 on s_gen
+  function automatic void note_install(bit [11:0] addr, bit [31:0] data);
+    bit [11:0] a = {addr[11:2], 2'b00};
+    int index = data[FR_INSTALL_INDEX_LSB+:FR_STREAM_W];
+    int during = 0;
+    if (a == FR_REG_RCV_INSTALL) begin
+      if (in_a != null && in_a.looked_up && in_a.hit && in_a.stream == index) during = 1;
+      else if (in_b != null && in_b.looked_up && in_b.hit && in_b.stream == index) during = 2;
+      cover_note(NOTE_INSTALL, 0, during, data[FR_INSTALL_VALID]);
+    end else if (a == FR_REG_GEN_INSTALL) begin
+      if (in_gen != null && in_gen.looked_up && in_gen.hit && in_gen.stream == index) during = 3;
+      cover_note(NOTE_INSTALL, 1, during, data[FR_INSTALL_VALID]);
+    end
+  endfunction
+
   // Discard mode state of an egress after the edge being looked at
   function automatic void follow_discard(int which, logic valid, logic ready, logic last);
     frtb_episode ep;
@@ -502,6 +522,7 @@ module mms_frtb;
       if (model.stall_cycles != 0 && stall_run[which] >= model.stall_cycles) begin
         ep = new();
         ep.enter = edge_now;
+        cover_note(NOTE_DISCARD, which, last !== 1'b1 ? 0 : 1, egress_state[3-which] != 0);
         // skipped frames leave no beats, so the send buffer is not followed
         // again until the traffic has drained
         gen_room_known = 0;
@@ -524,6 +545,7 @@ module mms_frtb;
               "%s sends no beat in discard mode", which == 1 ? "m_a" : "m_b"));
         if (ready === 1'b1) begin
           ep.leave = edge_now;
+          cover_note(NOTE_DISCARD, which, 2);
           egress_state[which] = 0;
         end
       end
@@ -564,7 +586,9 @@ module mms_frtb;
       if (which == 1) m.port_cnt[FR_CNT_A_SENT]++;
       if (which == 2) m.port_cnt[FR_CNT_B_SENT]++;
       if (e == null) keep.push_back(0);
-      else keep.push_back(frame_diff(which, o, e) == "");
+      else
+        keep.push_back(frame_diff(which, o, e) == "" || (e.alt != null && frame_diff(which, o, e.alt
+                       ) == ""));
       if (keep[i]) any_match = 1;
       if (i == 0) begin
         if (e == null) why = "the model expects no frame";
@@ -750,7 +774,7 @@ module mms_frtb;
     branches(list);
     foreach (list[i])
     list[i].gen_frame(in.frame, in.en, in.len_field, in.abort, in.keep_error, in.looked_up, in.hit,
-                      in.stream, in.epoch, in.mask);
+                      in.stream, in.epoch, in.mask, in.keep_error_middle);
   endfunction
 
   function automatic void all_reg_write(bit [11:0] addr, bit [31:0] data);
@@ -798,6 +822,22 @@ module mms_frtb;
   // what the edge just processed allows for s_gen_tready in the next cycle:
   // 1 must be high, 0 must be low, 2 either
   int gen_ready_due = 2;
+
+  // The unmatched frame committed at the edge before moved to other ports
+  function automatic void reroute_held();
+    frtb_model list[$];
+    frtb_gen_held h;
+    branches(list);
+    foreach (list[i]) list[i].gen_rerouted = 0;
+    if (gen_held.size() == 0 || gen_held[$].commit != edge_now - 1) return;
+    h = gen_held[$];
+    for (int e = 0; e < 2; e++) begin
+      if (h.ports[e]) gen_position[e] -= beats_of(model.last_gen_length);
+      if (model.last_gen_ports[e]) gen_position[e] += beats_of(model.last_gen_length);
+      h.position[e] = gen_position[e];
+    end
+    h.ports = model.last_gen_ports;
+  endfunction
 
   function automatic void gen_hold(int beats);
     frtb_gen_held h = new();
@@ -994,7 +1034,9 @@ module mms_frtb;
               pslverr,
               want_error
               ));
+        if (!want_error) note_install(paddr, pwdata);
         all_reg_write(paddr, pwdata);
+        if (model.gen_rerouted) reroute_held();
       end
 
       // Lookups
@@ -1629,6 +1671,8 @@ module mms_frtb;
   `include "mms_frtb_directed.svh"
   `include "mms_frtb_registers.svh"
   `include "mms_frtb_edges.svh"
+  `include "mms_frtb_coverage.svh"
+  `include "mms_frtb_review.svh"
   `include "mms_frtb_tests.svh"
 
   initial begin

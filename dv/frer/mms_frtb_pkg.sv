@@ -6,28 +6,14 @@ package mms_frtb_pkg;
 
   typedef byte unsigned octets_t[$];
 
-  // Seeded generator, so that both simulators draw the same stimulus
-  longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15;
+  // Seeded generator, shared by the testbenches, with this bench's own seed mixing
+  import mms_tb_random_pkg::*;
+  export mms_tb_random_pkg::rnd;
+  export mms_tb_random_pkg::rnd_range;
+  export mms_tb_random_pkg::chance;
 
   function automatic void rng_seed(int unsigned seed);
-    rng_state = {32'h6A09_E667, seed} ^ 64'hD1B5_4A32_D192_ED03;
-    if (rng_state == 0) rng_state = 1;
-  endfunction
-
-  function automatic int unsigned rnd();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[63:32];
-  endfunction
-
-  function automatic int rnd_range(int lo, int hi);
-    if (hi <= lo) return lo;
-    return lo + int'(rnd() % (hi - lo + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return (rnd() % 100) < percent;
+    rng_seed_with(seed, 32'h6A09_E667, 64'hD1B5_4A32_D192_ED03);
   endfunction
 
   function automatic int beats_of(int octets);
@@ -134,6 +120,52 @@ package mms_frtb_pkg;
   endfunction
 
   // One line path: delay, loss, duplication, reordering and bad status
+  // Cover notes from the model, the path models and the monitors. The cover
+  // module of the coverage build turns notes on and drains them after every edge.
+  localparam int NOTE_DECISION = 0;
+  localparam int NOTE_RX_DROP = 1;
+  localparam int NOTE_GEN_DROP = 2;
+  localparam int NOTE_RCV_OUT = 3;
+  localparam int NOTE_GEN_OUT = 4;
+  localparam int NOTE_RESET = 5;
+  localparam int NOTE_INSTALL = 6;
+  localparam int NOTE_DISCARD = 7;
+  localparam int NOTE_PATH = 8;
+
+  // Decisions of a receive frame event
+  localparam int DEC_UNMATCHED = 0;
+  localparam int DEC_TAKE_ANY = 1;
+  localparam int DEC_IN_ORDER = 2;
+  localparam int DEC_AHEAD = 3;
+  localparam int DEC_BEHIND = 4;
+  localparam int DEC_DUPLICATE = 5;
+  localparam int DEC_ROGUE = 6;
+  localparam int DEC_TAGLESS_PASS = 7;
+  localparam int DEC_TAGLESS = 8;
+  localparam int DEC_ENC_ERR = 9;
+
+  typedef struct {
+    int kind;
+    int a;
+    int b;
+    int c;
+    int d;
+  } frtb_note;
+
+  bit notes_on;
+  frtb_note notes[$];
+
+  function automatic void cover_note(int kind, int a = 0, int b = 0, int c = 0, int d = 0);
+    frtb_note n;
+    if (!notes_on) return;
+    n.kind = kind;
+    n.a = a;
+    n.b = b;
+    n.c = c;
+    n.d = d;
+    notes.push_back(n);
+  endfunction
+
   class frtb_path;
     string name;
     bit enabled = 1;
@@ -183,6 +215,7 @@ package mms_frtb_pkg;
       frames_in++;
       if (chance(loss_percent)) begin
         lost++;
+        cover_note(NOTE_PATH, name == "B", 1);
         return;
       end
       copy_frame = f.copy();
@@ -190,19 +223,26 @@ package mms_frtb_pkg;
       if (chance(bad_percent)) begin
         copy_frame.status = 8'(rnd()) & 8'hFE;
         made_bad++;
+        cover_note(NOTE_PATH, name == "B", 2);
       end
       if (chance(far_percent)) begin
         insert(copy_frame, now, rnd_range(far_min, far_max));
         far_reordered++;
+        cover_note(NOTE_PATH, name == "B", 3);
       end else if (chance(reorder_percent)) begin
         insert(copy_frame, now, rnd_range(1, reorder_max));
         reordered++;
-      end else insert(copy_frame, now + rnd_range(delay_min, delay_max), 0);
+        cover_note(NOTE_PATH, name == "B", 4);
+      end else begin
+        insert(copy_frame, now + rnd_range(delay_min, delay_max), 0);
+        cover_note(NOTE_PATH, name == "B", 0);
+      end
       if (chance(dup_percent)) begin
         frtb_frame twin = f.copy();
         twin.ts = {rnd(), rnd()};
         insert(twin, now + rnd_range(delay_min, delay_max) + rnd_range(0, 200), 0);
         duplicated++;
+        cover_note(NOTE_PATH, name == "B", 5);
       end
     endfunction
 

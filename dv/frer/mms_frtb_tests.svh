@@ -794,6 +794,12 @@ task automatic run_test(input string name);
 `ifdef FRTB_EDGES
       if (!found) run_edges(name, found);
 `endif
+`ifdef FRTB_COVERAGE
+      if (!found) run_coverage(name, found);
+`endif
+`ifdef FRTB_REVIEW
+      if (!found) run_review(name, found);
+`endif
     end
   endcase
   check(found, $sformatf("test %s exists", name));

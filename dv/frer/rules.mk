@@ -2,7 +2,7 @@
 
 FRTB_BUILD := build/frtb
 FRTB_FILELIST := dv/frer/top.f
-FRTB_SOURCES := $(wildcard dv/frer/*.sv dv/frer/*.svh dv/frer/model/*.sv)
+FRTB_SOURCES := $(wildcard dv/frer/*.sv dv/frer/*.svh dv/frer/model/*.sv dv/common/*.sv)
 
 CLEAN_DIRS += $(FRTB_BUILD)
 

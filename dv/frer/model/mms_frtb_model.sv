@@ -14,6 +14,15 @@ package mms_frtb_model_pkg;
     longint close_edge;
     int port;
     string what;
+    // m_rcv only: the octets as received, the R-TAG position of a tagged
+    // frame of a matched stream (-1 otherwise), the form STRIP gives it (0
+    // whole, 1 stripped, 2 either, with the whole form in alt) and the
+    // m_rcv beat count at its end
+    byte unsigned received[$];
+    int tag_pos = -1;
+    int form;
+    frtb_expect alt;
+    longint position;
   endclass
 
   // A kept receive frame that holds buffer space until its release
@@ -85,7 +94,11 @@ package mms_frtb_model_pkg;
     bit [1:0] gen_mask[FR_STREAMS];
     bit [1:0] gen_epoch[FR_STREAMS];
     longint gen_last_commit[FR_STREAMS];
-    longint default_write_edge = -1;
+    // last beat of the last unmatched s_gen frame that committed, and a
+    // DEFAULT_PORTS write that moved it to other ports
+    longint unmatched_edge = -1_000_000;
+    frtb_frame unmatched_frame;
+    bit gen_rerouted;
 
     // State and counters
     frtb_record rec[FR_STREAMS];
@@ -110,6 +123,8 @@ package mms_frtb_model_pkg;
     // an m_rcv beat taken at the edge being looked at
     bit rcv_take_now;
     int room_state[2];
+    // passed frames still to close that may take either STRIP value
+    int strip_pending;
     int release_ahead = 10;
     int decide_late = 24;
     // counts that a frame kept or dropped for no room may add
@@ -140,6 +155,11 @@ package mms_frtb_model_pkg;
     int discards;
     int resets_by_timer;
     bit trace;
+
+    // Only the first branch sends cover notes
+    bit noting;
+    int decision;
+    int decision_delta;
 
     function new();
       foreach (rec[s]) rec[s] = new();
@@ -193,6 +213,8 @@ package mms_frtb_model_pkg;
       rcv_position = 0;
       rcv_taken = 0;
       room_state = '{0, 0};
+      strip_pending = 0;
+      unmatched_edge = -1_000_000;
       foreach (port_slack[i]) port_slack[i] = 0;
       foreach (rc_slack[s, i]) rc_slack[s][i] = 0;
     endfunction
@@ -219,7 +241,9 @@ package mms_frtb_model_pkg;
       m.gen_mask = gen_mask;
       m.gen_epoch = gen_epoch;
       m.gen_last_commit = gen_last_commit;
-      m.default_write_edge = default_write_edge;
+      m.unmatched_edge = unmatched_edge;
+      m.unmatched_frame = unmatched_frame;
+      m.gen_rerouted = gen_rerouted;
       foreach (rec[s]) m.rec[s] = rec[s].clone();
       m.gen_seq = gen_seq;
       m.gen_sent = gen_sent;
@@ -232,6 +256,7 @@ package mms_frtb_model_pkg;
       m.rcv_taken = rcv_taken;
       m.rcv_take_now = rcv_take_now;
       m.room_state = room_state;
+      m.strip_pending = strip_pending;
       m.release_ahead = release_ahead;
       m.decide_late = decide_late;
       m.port_slack = port_slack;
@@ -397,6 +422,7 @@ package mms_frtb_model_pkg;
         rec[s].history = 0;
         rec[s].counters[FR_RC_RESETS]++;
         resets_by_timer++;
+        if (noting) cover_note(NOTE_RESET, 0);
       end else if (now > rec[s].expire_lo)
         note_ambiguous($sformatf(
                        "stream %0d event at edge %0d, inside the reset window of edges %0d to %0d after a pass closed at %0d",
@@ -471,7 +497,9 @@ package mms_frtb_model_pkg;
       frtb_record r = rec[s];
       int hl = hist_len[s];
       int delta;
+      decision_delta = 0;
       if (r.take_any) begin
+        decision = DEC_TAKE_ANY;
         r.take_any  = 0;
         r.recov_seq = seq;
         r.history   = 1;
@@ -480,12 +508,15 @@ package mms_frtb_model_pkg;
         return 1;
       end
       delta = int'($signed(16'(seq - r.recov_seq)));
+      decision_delta = delta;
       if (delta >= hl || delta <= -hl) begin
+        decision = DEC_ROGUE;
         r.counters[FR_RC_ROGUE]++;
         return 0;
       end
       if (delta > 0) begin
         bit [31:0] shifted;
+        decision = delta == 1 ? DEC_IN_ORDER : DEC_AHEAD;
         for (int i = hl - delta; i < hl; i++) if (!r.history[i]) r.counters[FR_RC_LOST]++;
         shifted = r.history << delta;
         shifted[0] = 1;
@@ -498,9 +529,11 @@ package mms_frtb_model_pkg;
         return 1;
       end
       if (r.history[-delta]) begin
+        decision = DEC_DUPLICATE;
         r.counters[FR_RC_DISCARDED]++;
         return 0;
       end
+      decision = DEC_BEHIND;
       r.history[-delta] = 1;
       r.counters[FR_RC_PASSED]++;
       r.counters[FR_RC_OUT_OF_ORDER]++;
@@ -521,17 +554,23 @@ package mms_frtb_model_pkg;
       string what;
 
       port_cnt[base]++;
-      if (!en) return;
+      if (!en) begin
+        if (noting) cover_note(NOTE_RX_DROP, 0, port);
+        return;
+      end
       if (length > FR_MAX_LEN) begin
         port_cnt[base+FR_CNT_A_OVERSIZE-FR_CNT_A_FRAMES]++;
+        if (noting) cover_note(NOTE_RX_DROP, 1, port);
         return;
       end
       if (!f.status[FR_STATUS_GOOD]) begin
         port_cnt[base+FR_CNT_A_BAD-FR_CNT_A_FRAMES]++;
+        if (noting) cover_note(NOTE_RX_DROP, 2, port);
         return;
       end
       if (no_room_ts.exists(f.ts) || no_room) begin
         port_cnt[base+FR_CNT_A_NO_ROOM-FR_CNT_A_FRAMES]++;
+        if (noting) cover_note(NOTE_RX_DROP, 3, port);
         last_pass = 0;
         return;
       end
@@ -550,17 +589,23 @@ package mms_frtb_model_pkg;
         expire_until(stream, f.last_edge);
         rec[stream].last_close = f.last_edge;
       end
+      decision_delta = 0;
       if (!matched) begin
         pass = 1;
+        decision = DEC_UNMATCHED;
         port_cnt[base+FR_CNT_A_UNMATCHED-FR_CNT_A_FRAMES]++;
       end else if (enc_err) begin
         pass = 0;
+        decision = DEC_ENC_ERR;
         port_cnt[base+FR_CNT_A_ENC_ERR-FR_CNT_A_FRAMES]++;
       end else if (!has_tag) begin
         pass = take_no_seq[stream];
+        decision = pass ? DEC_TAGLESS_PASS : DEC_TAGLESS;
         if (pass) rec[stream].counters[FR_RC_PASSED]++;
         else rec[stream].counters[FR_RC_TAGLESS]++;
       end else pass = recover(stream, seq, f.last_edge);
+      if (noting)
+        cover_note(NOTE_DECISION, decision, decision_delta, matched ? hist_len[stream] : 0, port);
       if (matched && !enc_err) trim_history(stream);
 
       if (trace)
@@ -573,36 +618,109 @@ package mms_frtb_model_pkg;
             pass ? "pass" : "discard"
         );
       last_pass = pass;
-      begin
-        frtb_held h = new();
-        h.beats  = beats_of(length);
-        h.passed = pass;
-        h.close  = f.last_edge;
-        if (pass) begin
-          rcv_position += beats_of((strip && has_tag && matched) ? length - FR_RTAG_LEN : length);
-          h.position = rcv_position;
-        end
-        held[port].push_back(h);
-      end
       if (!pass) begin
+        frtb_held h = new();
+        h.beats = beats_of(length);
+        h.close = f.last_edge;
+        held[port].push_back(h);
         discards++;
         return;
       end
       passes++;
       begin
         frtb_expect e = new();
-        e.data = f.data;
-        e.len_field = length;
-        if (strip && has_tag && matched) begin
-          for (int i = 0; i < FR_RTAG_LEN; i++) e.data.delete(p);
-          e.len_field = length - FR_RTAG_LEN;
-        end
+        frtb_held   h = new();
+        e.received = f.data;
+        e.tag_pos = (has_tag && matched) ? p : -1;
         e.ts = f.ts;
         e.close_edge = f.last_edge;
         e.port = port;
         e.what = $sformatf("%s, seq %0d", what, seq);
+        e = rcv_form(e, strip_pending > 0 ? 2 : strip);
+        if (strip_pending > 0) strip_pending--;
+        if (noting)
+          cover_note(NOTE_RCV_OUT, strip && has_tag && matched, vlan, has_tag && matched,
+                     (e.len_field - 1) % 4 + 1);
+        rcv_position += rcv_beats(e);
+        e.position = rcv_position;
         expect_rcv.push_back(e);
+        h.beats = beats_of(length);
+        h.passed = 1;
+        h.close = f.last_edge;
+        h.position = rcv_position;
+        held[port].push_back(h);
       end
+    endfunction
+
+    // A passed frame as m_rcv carries it: form 0 whole, 1 stripped, 2
+    // either. Only tagged frames of matched streams are stripped.
+    function automatic frtb_expect rcv_form(frtb_expect from, int form);
+      frtb_expect e = new();
+      e.received = from.received;
+      e.tag_pos = from.tag_pos;
+      e.ts = from.ts;
+      e.close_edge = from.close_edge;
+      e.port = from.port;
+      e.what = from.what;
+      e.position = from.position;
+      e.form = from.tag_pos < 0 ? 0 : form;
+      e.data = from.received;
+      e.len_field = from.received.size();
+      if (e.form != 0) begin
+        for (int i = 0; i < FR_RTAG_LEN; i++) e.data.delete(e.tag_pos);
+        e.len_field -= FR_RTAG_LEN;
+      end
+      if (e.form == 2) e.alt = rcv_form(from, 0);
+      return e;
+    endfunction
+
+    // Beats a passed frame takes on m_rcv. A frame of either form counts
+    // whole, so the room bounds may place its release up to two beats late.
+    function automatic int rcv_beats(frtb_expect e);
+      return beats_of(e.form == 1 ? e.len_field : e.received.size());
+    endfunction
+
+    // A STRIP write at edge now. The frame on m_rcv (or the next to start)
+    // and the one after it may take either value, and every later frame the
+    // new one. With one frame waiting, the next frame to pass is the one
+    // after it. The m_rcv positions of the frames behind a changed one move.
+    function automatic void strip_write(bit value);
+      longint moved_at[$];
+      int moved_by[$];
+      if (value == strip) return;
+      strip = value;
+      strip_pending = expect_rcv.size() == 1 ? 1 : 0;
+      foreach (expect_rcv[i]) begin
+        frtb_expect e = expect_rcv[i];
+        frtb_expect changed = rcv_form(e, (i < 2 || e.form == 2) ? 2 : value);
+        if (rcv_beats(changed) != rcv_beats(e)) begin
+          moved_at.push_back(e.position);
+          moved_by.push_back(rcv_beats(changed) - rcv_beats(e));
+        end
+        expect_rcv[i] = changed;
+      end
+      foreach (expect_rcv[i])
+      expect_rcv[i].position += position_shift(expect_rcv[i].position, moved_at, moved_by);
+      for (int port = 0; port < 2; port++)
+      foreach (held[port][i])
+      if (held[port][i].passed) begin
+        int shift = position_shift(held[port][i].position, moved_at, moved_by);
+        if (shift != 0) begin
+          frtb_held h = new();
+          h.beats = held[port][i].beats;
+          h.passed = 1;
+          h.close = held[port][i].close;
+          h.position = held[port][i].position + shift;
+          held[port][i] = h;
+        end
+      end
+      foreach (moved_by[i]) rcv_position += moved_by[i];
+    endfunction
+
+    function automatic int position_shift(longint position, longint moved_at[$], int moved_by[$]);
+      int shift = 0;
+      foreach (moved_at[i]) if (moved_at[i] <= position) shift += moved_by[i];
+      return shift;
     endfunction
 
     // A frame that would be discarded, found room or not as the
@@ -633,11 +751,13 @@ package mms_frtb_model_pkg;
 
     // An s_gen frame: en is GEN_EN in its first beat's cycle, len_field
     // tuser[13:0] of its first beat, abort tuser[15] of its last beat, and
-    // keep_error a beat whose tkeep breaks the format. The commit sees the
-    // tables as they are before the write of its edge.
+    // keep_error a beat whose tkeep breaks the format. It is called at the
+    // edge of the last beat, after the write of that edge, so an install up
+    // to that edge makes the frame unmatched. An install at the next edge
+    // is flagged, and a DEFAULT_PORTS write there is applied by reroute.
     function automatic void gen_frame(frtb_frame f, bit en, int len_field, bit abort,
                                       bit keep_error, bit looked_up, bit hit, int stream,
-                                      bit [1:0] epoch, bit [1:0] mask);
+                                      bit [1:0] epoch, bit [1:0] mask, bit keep_error_middle = 0);
       int length = f.data.size();
       bit matched;
       bit [1:0] ports;
@@ -645,18 +765,26 @@ package mms_frtb_model_pkg;
       bit vlan;
       port_cnt[FR_CNT_GEN_FRAMES]++;
       last_gen_committed = 0;
-      if (!en) return;
+      if (!en) begin
+        if (noting) cover_note(NOTE_GEN_DROP, 0);
+        return;
+      end
       if (abort) begin
         port_cnt[FR_CNT_GEN_ABORT]++;
+        if (noting) cover_note(NOTE_GEN_DROP, 1);
         return;
       end
       matched = looked_up && hit && epoch == gen_epoch[stream];
       if (looked_up && hit) gen_last_commit[stream] = f.last_edge;
-      if (!matched && default_write_edge == f.last_edge)
-        note_ambiguous("DEFAULT_PORTS written at the edge of an unmatched s_gen commit");
       if (keep_error || len_field == 0 || len_field != length || len_field > FR_MAX_LEN ||
           (matched && len_field > FR_GEN_TAGGED_MAX)) begin
         port_cnt[FR_CNT_GEN_LEN_ERR]++;
+        // the first length rule that holds, in the specification's order
+        if (noting)
+          cover_note(NOTE_GEN_DROP,
+                     len_field == 0 ? 2 : len_field > FR_MAX_LEN ? 3 :
+                     keep_error_middle ? 4 : keep_error ? 5 :
+                     len_field != length ? 6 : 7);
         return;
       end
       if (matched) begin
@@ -667,11 +795,14 @@ package mms_frtb_model_pkg;
       end else begin
         port_cnt[FR_CNT_GEN_UNMATCHED]++;
         ports = default_ports;
+        unmatched_edge = f.last_edge;
+        unmatched_frame = f;
       end
       vlan = frame_vlan(f.data);
       last_gen_committed = 1;
       last_gen_ports = ports;
       last_gen_length = matched ? length + FR_RTAG_LEN : length;
+      if (noting) cover_note(NOTE_GEN_OUT, matched, ports, vlan, (last_gen_length - 1) % 4 + 1);
       for (int port = 0; port < 2; port++) begin
         if (ports[port]) begin
           frtb_expect e = new();
@@ -699,6 +830,30 @@ package mms_frtb_model_pkg;
       end
     endfunction
 
+    // The unmatched frame whose last beat was taken at the edge before a
+    // DEFAULT_PORTS write commits at the next edge, so it takes the new ports
+    function automatic void reroute(bit [1:0] ports);
+      frtb_frame f = unmatched_frame;
+      for (int i = expect_a.size() - 1; i >= 0; i--)
+      if (expect_a[i].close_edge == unmatched_edge) expect_a.delete(i);
+      for (int i = expect_b.size() - 1; i >= 0; i--)
+      if (expect_b[i].close_edge == unmatched_edge) expect_b.delete(i);
+      for (int port = 0; port < 2; port++)
+      if (ports[port]) begin
+        frtb_expect e = new();
+        e.data = f.data;
+        e.len_field = f.data.size();
+        e.close_edge = f.last_edge;
+        e.port = port;
+        e.what =
+            $sformatf("s_gen frame of %0d octets closed at edge %0d", f.data.size(), f.last_edge);
+        if (port == 0) expect_a.push_back(e);
+        else expect_b.push_back(e);
+      end
+      last_gen_ports = ports;
+      gen_rerouted   = 1;
+    endfunction
+
     // Register writes. Returns the pslverr that the specification gives; the
     // state changes only on a write without error.
     function automatic bit write_error(bit [11:0] addr, bit [31:0] data);
@@ -722,12 +877,14 @@ package mms_frtb_model_pkg;
       if (write_error(addr, data)) return;
       case (a)
         FR_REG_CTRL: begin
-          if (data[FR_CTRL_STRIP] != strip && expect_rcv.size() != 0)
-            note_ambiguous("STRIP changed while passed frames wait for m_rcv");
-          if (data[FR_CTRL_DEFAULT_LSB+:2] != default_ports) default_write_edge = now;
+          if (data[FR_CTRL_DEFAULT_LSB+:2] != default_ports) begin
+            if (now == unmatched_edge + 1) reroute(data[FR_CTRL_DEFAULT_LSB+:2]);
+            else if (now == unmatched_edge + 2)
+              note_ambiguous("DEFAULT_PORTS written at the commit of an unmatched s_gen frame");
+          end
           rcv_en = data[FR_CTRL_RCV_EN];
           gen_en = data[FR_CTRL_GEN_EN];
-          strip = data[FR_CTRL_STRIP];
+          strip_write(data[FR_CTRL_STRIP]);
           default_ports = data[FR_CTRL_DEFAULT_LSB+:2];
         end
         FR_REG_CMD:
@@ -741,6 +898,7 @@ package mms_frtb_model_pkg;
         FR_REG_STREAM_CMD: begin
           int s = data[FR_SCMD_STREAM_LSB+:FR_STREAM_W];
           expire_until(s, now);
+          if (noting) cover_note(NOTE_RESET, data[FR_SCMD_RESET] ? (rec[s].armed ? 1 : 2) : 3);
           if (data[FR_SCMD_RESET]) begin
             rec[s].take_any = 1;
             rec[s].history  = 0;
