@@ -9,14 +9,14 @@ specification part, testbench and results:
   stream, checks every mCRC and FCS, reassembles preempted frames and delivers
   express and preemptable frames on two AXI4-Stream masters. Express frames
   leave at a fixed latency of 6 cycles at 10 Gb/s.
-- mms_tx, the transmit block (release 1.0), takes express
+- mms_tx, the transmit block (release 1.1), takes express
   and preemptable frames on two AXI4-Stream slaves, preempts preemptable frames
   for express traffic and for the hold of an IEEE 802.1Qbv gate schedule,
   appends every FCS and mCRC, runs the verify and respond processes and drives
   a 32-bit XGMII-style word stream.
-- mms_frer, the IEEE 802.1CB frame replication and elimination block (not yet
-  released), gives each host frame of a stream the next sequence number in an
-  R-TAG and sends a copy to each of two line ports, and on the receive side
+- mms_frer, the IEEE 802.1CB frame replication and elimination block
+  (release 1.0), gives each host frame of a stream the next sequence number in
+  an R-TAG and sends a copy to each of two line ports, and on the receive side
   passes the first copy of each sequence number from the two line ports to the
   host with the vector recovery algorithm. Its streams use the formats of the
   other two blocks, so the chip can place it between them.
@@ -48,7 +48,7 @@ block's verify and respond pulses.
                           | mms_txcrc |--->| mms_txenc |--> xgmii_txd/txc, held until xgmii_tx_dv
                           |  t2       |    |  t3, t4   |
                           +-----------+    +-----------+
- APB3 <--> mms_txregs (configuration, gate list, status, 15 counters)
+ APB3 <--> mms_txregs (configuration, gate list, status, 16 counters)
 
  s_a --> mms_frer_in (A) --8 KiB buffer A--+                      +--> m_rcv (host)
  s_b --> mms_frer_in (B) --8 KiB buffer B--+--> mms_frer_elim ----+
@@ -96,11 +96,13 @@ Transmit block:
 - An IEEE 802.1Qbv gate control list of 32 entries in two banks, with
   Set-And-Hold-MAC and Set-And-Release-MAC driving hold, base times in the past
   moved forward by whole cycle times, and gate_states exactly 3 cycles after
-  each event.
+  each event. A step of `ptp_time` by more than 1,000 ns either way restarts
+  the list at the next cycle start past the new time instead of replaying or
+  waiting for events.
 - FCS and mCRC from the same matrix-form next-state functions as the receive
   block, trailers merged at any lane, and an average gap of 12 octets with a
   deficit idle count.
-- APB3 registers with the admin gate list window, status and 15 counters; the
+- APB3 registers with the admin gate list window, status and 16 counters; the
   C header is `sw/include/mms_tx_regs.h`.
 
 Frame replication and elimination block:
@@ -139,19 +141,21 @@ review results `doc/design_review.rst` and the protocol models
 | `make test` | unit and top-level tests of the three blocks, prints `test: N passed, M failed` |
 | `make elab` | synthesis lint of the three blocks: no latch, loop, undriven or multiply driven net |
 | `make mutants` | every mutation row of the three blocks against its test |
-| `make formal` | SymbiYosys proofs on mms_asm, mms_merge with its buffers, mms_gcl and the replication block's recovery engine |
-| `make coverage` | line and branch coverage of the receive and transmit blocks' RTL in Verilator, and their test plans' cover points |
+| `make formal` | SymbiYosys proofs on mms_asm, mms_merge with its buffers, mms_gcl, and the replication block's recovery engine and buffers |
+| `make coverage` | line and branch coverage of the three blocks' RTL in Verilator, and their test plans' cover points |
 | `make synth` | synthesis and timing of mms_rx at the ASAP7 slow corner; `SYN_TOP=mms_tx` or `SYN_TOP=mms_frer` for the other blocks |
-| `make pnr` | layout of mms_rx at both corners, equivalence and a gate-level test; `SYN_TOP=mms_tx` for the transmit block (not yet for mms_frer) |
+| `make pnr` | layout of mms_rx at both corners, equivalence and a gate-level test; `SYN_TOP=mms_tx` or `SYN_TOP=mms_frer` for the other blocks |
 | `make model` | the Murphi models of the fragment protocol, the transmit merge, the verify handshake, the recovery pipeline and the replication buffers |
 
 The receive and transmit blocks are synthesized and laid out whole, each from
 its own layout config (`syn/pnr/mms_rx.mk`, `syn/pnr/mms_tx.mk`, on the shared
 settings of `syn/pnr/common.mk`) and its own constraints (`syn/mms_rx.sdc`,
-`syn/mms_tx.sdc`). The layout summary is written to
-`build/pnr/<block>/<block>.summary`. The replication and elimination block is
-synthesized whole from `syn/mms_frer.sdc`, with the register files as black
-boxes timed by their Liberty view. Its layout is not set up yet.
+`syn/mms_tx.sdc`). The replication and elimination block, at about 75,600
+cells past the 40,000 up to which a block is taken whole by default, is laid
+out whole too, from `syn/pnr/mms_frer.mk` and `syn/mms_frer.sdc`, with its twenty
+register files as black boxes timed by their Liberty view and placed in
+columns by `syn/pnr/mms_frer_macros.tcl`. The layout summary is written to
+`build/pnr/<block>/<block>.summary`.
 
 CI runs `.ci/run`, which installs what it needs and runs lint, test, elab,
 mutants, formal and coverage. The tools behind each step, with versions, are
@@ -170,7 +174,7 @@ corruption or hang. The figures below were measured on the release RTL.
 | express latency at 10, 5, 2.5, 1 Gb/s | 6, 10, 18, 42 cycles, no variation | 6, 10, 18, 42 (min equals max over 160 to 162 frames each, with preempted traffic and backpressure on the preemptable stream) | `make test` (`test-top-latency-*`) |
 | back-to-back minimum frames and fragments at minimum gap, tready high | every frame, one beat per word | 118 express and 140 preemptable frames at each rate, all good, no truncation or drop | `make test` (`test-top-throughput-*`) |
 | error campaign | every burst of 32 bits or less detected | 20,000 fragments, 2,050 of 2,050 frames damaged by bursts of 1 to 32 bits detected, 476 of 476 longer, no undetected pattern | `make test` (`test-top-campaign`) |
-| line and branch coverage of the RTL | 90% | 296 of 296 lines, 266 of 268 branches | `make coverage` |
+| line and branch coverage of the RTL | 90% | 296 of 296 lines, 268 of 268 branches | `make coverage` |
 | test plan cover points | every reachable bin | 256 of 256, with 6 bins the specification rules out ignored, each with its reason | `make coverage` |
 | mutants | every row killed or proved equivalent, at most two waived | 35 of 37 killed, 2 waived with reasons, at least three rows per unit | `make mutants` |
 | formal proofs on mms_asm | all pass | 8 of 8 jobs: 7 properties proved without a bound (2 by abc pdr, 5 by k-induction at depth 6), and covers of a six-fragment frame whose count wraps and of a paced frame | `make formal` |
@@ -178,16 +182,35 @@ corruption or hang. The figures below were measured on the release RTL.
 | layout at the slow and fast corners | routed, no DRC, no negative setup or hold slack, equal to the RTL | 33,729 cells at 49% utilisation, all 34,467 nets routed, 0 DRC lines; setup +706.2 / +984.1 ps and hold +54.8 / +19.3 ps at the slow / fast corner; routed netlist proved equal to the RTL; gate-level smoke test from X passes with every control output known after reset | `make pnr` |
 | fragment protocol model | no violation | 3 runs hold, up to 4,005,194 states | `make model` |
 
-## Release 1.0 of the transmit block
+## Release 1.1 of the transmit block
 
-Release 1.0 is mms_tx with all seven units (two input buffers, verify and
+Release 1.1 is mms_tx with all seven units (two input buffers, verify and
 respond, the gate control list, the merge, the CRC stage and the line encoder,
 and the register file), the interface specification's transmit part, the
 register header `sw/include/mms_tx_regs.h`, its testbench with the loopback
 through two mms_rx, proofs, mutation table and layout flow. Its ID register
-reads 0x4D4D5410 (major 1, minor 0). It has every feature of its plan and no
+reads 0x4D4D5411 (major 1, minor 1). It has every feature of its plan and no
 known data corruption or hang. The figures below were measured on the release
 RTL.
+
+Changes from release 1.0:
+
+- A step of `ptp_time` by more than 1,000 ns in either direction is a time
+  jump. It stops the gate list, shows `ADMIN_GATE_STATES` with hold low, and
+  restarts the list at the first base + N x cycle time past the new time plus
+  2,000 ns, without replaying or waiting for passed events. A pending commit's
+  switch time is computed again from the new time. `STATUS.RESTART` (bit 15)
+  shows the wait and the new counter `TIME_JUMPS` (0x13C) counts the jumps.
+  Steps of up to 1,000 ns behave as before. The change was reviewed on its own,
+  and the review's findings are in `doc/design_review.rst`.
+- Gate times are compared with the seconds modulo 2^32, so the list runs on
+  time across the wrap of the seconds.
+- The transmit cover points are sampled at the ports, by the line monitor, the
+  client sources and the models, instead of inside the RTL.
+- The merge's fragment sizes, octet order and once, and express delay are
+  proved without a bound.
+- The loopback runs with gate schedules, link loss and random tready at the far
+  receivers, and every RTL branch is reached by a test.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -195,27 +218,26 @@ RTL.
 | express start on a quiet line | 6 cycles at 10 Gb/s from the beat completing the start rule, no variation; 4P + 2 to 5P + 1 cycles at a strobe period of P | 6 (min equals max); 10 to 11, 18 to 21 and 42 to 51 at 5, 2.5 and 1 Gb/s | `make test` (`test-tx-latency-*`) |
 | express delay at 10 Gb/s, preemption active, addFragSize 0 to 3 | at most 41, 57, 73, 89 cycles | random traffic 33, 51, 64, 85; directed worst case 41, 57, 73, 89; with client gaps inside frames 32 (addFragSize 0) | `make test` (`test-tx-express-delay-*`) |
 | hold, addFragSize 0 and 2 | no preemptable octet later than HOLD_ADVANCE (35, 67 words) | random 18, 29; worst case 35, 67; a quiet line at the window start | `make test` (`test-tx-hold-*`, `test-tx-verify-hold`) |
-| gate events | gate_states changes exactly 3 cycles after ptp_time reaches the event time | 3 (min equals max) over about 350 events, lists, commits and cut entries | `make test` (`test-tx-gate-*`) |
-| two ports back to back, each an mms_tx and an mms_rx | every frame good and in order at the far receiver, verification succeeded both ways | all frames good, in order and once, both ports succeeded, at 10, 2.5 and 1 Gb/s | `make test` (`test-tx-loopback-*`) |
-| line and branch coverage of the RTL | 90% | 516 of 516 lines, 342 of 344 branches | `make coverage` |
-| test plan cover points | every reachable bin | 118 of 118 | `make coverage` |
-| mutants | every row killed or proved equivalent, at most two waived | 30 of 30 killed, four or five rows per unit | `make mutants` |
-| formal proofs on mms_merge with its buffers and on mms_gcl | all pass | 8 of 8 jobs: merge word order and buffer order proved without a bound; fragment sizes (20 cycles), octet order and once (18), express delay (30) and gate events (30) as bounded checks on scaled copies; two gate-list covers reached | `make formal` |
-| synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +118.5 ps, 30,496 cells, 4,730 um2 | `make synth SYN_TOP=mms_tx` |
-| layout at the slow and fast corners | routed, no DRC, no negative setup or hold slack, equal to the RTL | 38,401 cells at 52% utilisation, all 39,229 nets routed, 0 DRC lines; setup +748.1 / +1,005.3 ps and hold +45.1 / +8.8 ps at the slow / fast corner; routed netlist proved equal to the RTL; gate-level smoke test from X passes with every control output known after reset | `make pnr SYN_TOP=mms_tx` |
+| gate events | gate_states changes exactly 3 cycles after ptp_time reaches the event time | 3 (min equals max) over lists, commits, cut entries and restarts | `make test` (`test-tx-gate-*`) |
+| restart after a time jump | entry 0 again by the first sample at or past the jump's time + 2,000 ns + cycle time, plus 3 cycles | 1 s step forward over a 250 us list: 50,396 ns after the jump (bound 252,000 ns); 1 s step back: 77,972 cycles (bound 78,753); restart time passed before it was known: cycle j + 96 (bound j + 99), with a commit pending j + 187 (bound j + 190) | `make test-tx-gate-jump-forward-far`, `test-tx-gate-jump-back`, `test-tx-gate-jump-late` |
+| two ports back to back, each an mms_tx and an mms_rx | every frame good and in order at the far receiver, verification succeeded both ways | all frames good, in order and once at 10, 2.5 and 1 Gb/s; with gate schedules no preemptable octet later than HOLD_ADVANCE (20 of 35 steps at 10 Gb/s, 42 of 67 at 2.5 Gb/s); after link losses only abandoned frames missing or bad and verification succeeded again; with random tready every truncation and drop counted | `make test` (`test-tx-loopback-*`) |
+| line and branch coverage of the RTL | 90% | 563 of 563 lines, 356 of 356 branches | `make coverage` |
+| test plan cover points, sampled at the ports | every reachable bin | 134 of 134 (120 covergroup bins and 14 checker cover properties) | `make coverage` |
+| mutants | every row killed or proved equivalent, at most two waived | 30 of 30 killed (rows 10 and 27 left with their lines and rows 31 and 32 were drawn in their place) | `make mutants` |
+| formal proofs on mms_merge with its buffers and on mms_gcl | all pass | 11 of 11 jobs: merge word order and buffer order by abc pdr, fragment sizes, octet order and once, and express delay by k-induction at depth 3, all without a bound, on copies with the 60-octet figures scaled to 12; the jump detection without a bound; gate events (30 cycles) and a jump firing no passed event (22 cycles) as bounded checks; three covers reached | `make formal` |
+| synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +75.9 ps, 32,132 cells, 4,911 um2 | `make synth SYN_TOP=mms_tx` |
+| layout at the slow and fast corners | routed, no DRC, no negative setup or hold slack, equal to the RTL | 41,041 cells at 52% utilisation, all 41,902 nets routed, 0 DRC lines; setup +799.2 / +1,028.2 ps and hold +51.2 / +16.6 ps at the slow / fast corner; routed netlist proved equal to the RTL; gate-level smoke test from X passes with every control output known after reset | `make pnr SYN_TOP=mms_tx` |
 | protocol models of the merge and of verify and respond | no violation | 5 runs hold, up to 2,717,132 states | `make model` |
 
-## The frame replication and elimination block
+## Release 1.0 of the frame replication and elimination block
 
-mms_frer has all its units (two receive ports, the tables, the recovery
-engine, the host egress, the send port, two send egresses and the register
-file), the interface specification's third part, the register header
-`sw/include/mms_frer_regs.h`, its bound checkers, protocol models, testbenches
-and mutation table. Its ID register reads 0x4D4D4601 (version 0.1). It is not
-released yet: line and branch coverage, the formal proofs of the buffers and
-the unbounded once property of the engine, layout, and the equivalence and
-gate-level runs are still to be done. The figures below were measured on the
-current RTL.
+Release 1.0 is mms_frer with all its units (two receive ports, the tables, the
+recovery engine, the host egress, the send port, two send egresses and the
+register file), the interface specification's third part, the register header
+`sw/include/mms_frer_regs.h`, its bound checkers, protocol models, testbenches,
+proofs, mutation table and layout flow. Its ID register reads 0x4D4D4610
+(major 1, minor 0). It has every feature of its plan and no known data
+corruption or hang. The figures below were measured on the release RTL.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -227,14 +249,17 @@ current RTL.
 | long frames, 2,000 octets at full load with skew and single losses | no drop for lack of room | 100 of 100 passed, 0 dropped | `make test-frer-long-frames`, `test-frer-loopback-full-long` |
 | recovery counter read or stream command with one-beat frames on both ports and 16 expiries | at most 96 cycles | 66 | `make test-frer-onebeat-reads` |
 | two blocks joined through lossy paths, and through an mms_tx and mms_rx pair on each path | every host frame once and in order at the far host | all frames once and in order | `make test-frer-loopback-*`, `test-frer-system*` |
-| synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +94.3 ps, 75,620 cells (21,783 registers), 17,508 um2 | `make synth SYN_TOP=mms_frer` |
-| mutants | every row killed or proved equivalent, at most two waived | 30 of 30 killed, two of them by tests added for them, at least four rows per unit | `make mutants` |
-| formal proofs on mms_frer_rcvy | all pass | 5 of 5 jobs: decision timing and the interlock proved without a bound (abc pdr), the 74-cycle access bound and the 69-cycle expiry bound by k-induction at depth 4, no sequence number passed twice as a bounded check of 16 cycles; the records against a shadow in issue order are proved without a bound (k-induction at depth 5) outside CI, in about 6 minutes | `make formal`, and `make formal FORMAL_RCVY_TASKS=rcvy_record` for the records |
+| line and branch coverage of the RTL | 90% | 523 of 523 lines, 505 of 506 branches (the stall count's stop at its maximum, more than 10^6 cycles of a held egress, is not reached) | `make coverage` |
+| test plan cover points, sampled at the ports, by the model and the path models | every reachable bin | 203 of 203 reachable (166 covergroup bins and 37 checker cover properties), with 2 bins the specification rules out ignored and the full close-order queue left out, each with its reason | `make coverage` |
+| mutants | every row killed or proved equivalent, at most two waived | 30 of 30 killed, two of them by tests added for them, at least four rows per unit (row 14 left with its line and row 32 was drawn in its place) | `make mutants` |
+| formal proofs on mms_frer_rcvy and the buffers | all pass | 15 of 15 jobs: decision timing and the interlock (abc pdr), the 74-cycle access bound and the 69-cycle expiry bound (k-induction at depth 4), no sequence number passed twice by the shadow (k = 2), and on copies with 8-beat buffers and 4 descriptors each receive buffer's ownership and order (both ports) and the send buffer's ownership and per-egress order, all without a bound (k = 3); what leaves m_a and m_b as a bounded check of 15 cycles; the records against a shadow in issue order are proved without a bound (k = 5) outside CI, which together with the shadow's proof gives the once property for all time | `make formal`, and `make formal FORMAL_RCVY_TASKS=rcvy_record` for the records |
+| synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +231.9 ps, 75,600 cells (21,818 registers), 17,505 um2, with the twenty register files as black boxes | `make synth SYN_TOP=mms_frer` |
+| layout at the slow and fast corners, whole, with the twenty register files | routed, no DRC, no negative setup or hold slack, equal to the RTL | 100,924 cells and 20 register files at 37% utilisation of the standard cells, all 104,449 nets routed, 0 DRC lines; setup +359.9 / +849.9 ps and hold +44.7 / +15.0 ps at the slow / fast corner; routed netlist proved equal to the RTL with the register files compared at their pins; gate-level smoke test from X with the register files' simulation model passes with every control output known after reset | `make pnr SYN_TOP=mms_frer` |
 | protocol models | no violation, each design rule shown necessary | 11 runs hold (the largest 6,675,742 states), 14 counterexamples reproduced with a rule removed | `make model`, `make model-cex` |
 
 ## Known issues
 
-Both blocks:
+All blocks:
 
 - In simulation from a random start state, a reset synchronizer that starts
   low has no falling edge when `rst_n` falls, so the flops behind it take the
@@ -246,8 +271,8 @@ Both blocks:
   synchronizer. Glitches on those nets are not looked for.
 - `make pnr` has no sign-off DRC or LVS deck for ASAP7 beyond the flow's own
   router check, and the gate-level tests run without SDF delays. Hold slack at
-  the fast corner is met with little margin (+19.3 ps receive, +8.8 ps
-  transmit).
+  the fast corner is met with little margin (+19.3 ps receive, +16.6 ps
+  transmit, +15.0 ps replication).
 
 Receive block:
 
@@ -263,8 +288,6 @@ Receive block:
 - The pending proof holds for a word on every cycle only, because its wait
   lemma fails induction when words are paced. At 1 to 5 Gb/s the pending wait
   is checked in simulation only.
-- Two branches of mms_crc, the length saturation of an mPacket longer than
-  65,535 octets, are not reached by any test.
 - Two mutation rows are waived, the most the project allows.
 
 Transmit block:
@@ -276,33 +299,47 @@ Transmit block:
 - After a flush of the preemptable buffer (a frame abandoned on link loss), a
   new preemptable frame starts one step later than the priority order alone
   would allow.
-- After a forward jump of `ptp_time`, the gate events that were passed take
-  effect one at a time in time order, so a jump over many list cycles takes
-  proportionally long. If `ptp_time` advances by more than about 9 ns per
-  cycle, events at the minimum interval come late, still in order.
+- A time jump costs up to one cycle time plus 2,000 ns of schedule: the gates
+  stand at `ADMIN_GATE_STATES` with hold low until the next list cycle start
+  past the new time plus 2,000 ns, up to about 1 s with the longest cycle time
+  allowed. Resuming inside the running list cycle would need the entry offsets
+  as prefix sums. Hold starts low at the restart, as at any switch.
+- After a small step forward of `ptp_time` (up to 1,000 ns), the passed events
+  take effect one at least every 20 cycles, in time order. A list whose events
+  fall due faster than that (entries near the 64 ns minimum) never catches up,
+  and if `ptp_time` advances by more than about 9 ns per cycle, events at the
+  minimum interval come late, still in order.
+- The time jump proof is a bounded check of 22 cycles, shorter than a restart.
+  Restart and switch times after a jump, and commits during a restart, are
+  checked in simulation only. gcl_reach takes about 300 s of the formal
+  job limit of 420 s on a loaded machine.
 - A gate disable in the same cycle as a switch installs the pending list, and
   its copy-back runs, before the list stops.
-- The link-loss abandon tests run at 10 Gb/s only, and the loopback test runs
-  without a gate schedule, link loss or backpressure at the receivers.
-- Two branches of mms_merge are not reached: a continuation abandoned in its
-  second header word, and a client abort on a frame of 57 to 59 octets.
-- The transmit covergroups sample the design's own decisions (merge state and
-  format, gate engine events, buffer writes). The monitor and the model
-  remain what checks the block.
-- Only the merge's word order and the buffer's order are proved without a
-  bound. The fragment sizes, octet order and once, the express delay and the
-  gate events are bounded checks (18 to 30 cycles) on copies with the
-  60-octet figures scaled to 12, and rest on simulation beyond that.
+- The link-loss abandon tests run at 10 Gb/s only, apart from a continuation
+  abandoned in its W1 step at 2.5 Gb/s, and the loopback's link losses are on
+  one direction only. The loopback matches frames by content, so identical
+  short padded frames are interchangeable, and its hold check cannot see
+  preemptable frames sent as SMD-E, which the specification exempts.
+- The merge proofs run on copies with 4-entry buffers and the 60-octet figures
+  scaled to 12. The gate events are a bounded check of 30 cycles.
 
 Frame replication and elimination block:
 
-- Not released: line and branch coverage of its RTL, proofs on the buffers,
-  layout with the twenty register-file macros, and the gate-level and
-  equivalence runs are not done yet. At over 75,000 cells the block is past
-  the size that the layout flow takes whole.
-- The engine's once property is a bounded check of 16 cycles (at most four
-  events of a stream), and its record proof runs outside CI, because it takes
-  about 6 minutes.
+- The buffer proofs run on copies with 8-beat buffers and 4 descriptors, and
+  leave out progress, the host egress output stage (beat queue, stripping and
+  m_rcv), the order of frames an egress takes in discard mode and the R-TAG
+  sequence number, which are checked in simulation only. What leaves m_a and
+  m_b is a bounded check of 15 cycles, and the record proof runs outside CI,
+  because it takes about 6 minutes alone and 20 on a loaded machine.
+- The engine's close-order queue was never seen full in simulation: the ports
+  reached 63 of its 64 entries, because a decided frame keeps its descriptor
+  until its release. Whether 64 can be reached was not proved, and its cover
+  point is left out with that reason.
+- The register files have one Liberty view, which times them at both corners,
+  and the layout places them in columns with metal-5 strips over their pin
+  edges, because a third of their metal-4 pins lie 0.024 um from their own
+  power straps. The clock tree has about 235 ps of skew, so hold repair adds
+  about a fifth of the cells as buffers.
 - A send egress sends one beat per cycle with no idle cycle between frames
   only while the frames it reaches all go to the same ports. With A-only and
   B-only frames interleaved it can idle, because it reads rows that hold only
@@ -321,5 +358,11 @@ Frame replication and elimination block:
   ahead, where the specification allows 12, and `test-frer-gen-full` takes the
   send buffer's write position as beat 0 after reset, which the specification
   does not state.
-- The testbench takes over three minutes to build in Verilator, which the
-  coverage step will need.
+- The testbench takes over three minutes to build in Verilator.
+  `test-frer-random-stall-2` is left out of the coverage runs, because in
+  Verilator it draws other stimulus and opens more no-room outcomes than the
+  model's limit of 256.
+- The model counts `GEN_SENT` at the frame's last beat rather than four edges
+  later, and does not leave the port counters open to a counter clear within
+  16 cycles of a frame's close. The tests clear counters only with no traffic
+  near them, so neither case is checked.
