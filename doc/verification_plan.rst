@@ -374,8 +374,8 @@ assertion fails the test.
 Formal proofs
 =============
 
-``make formal`` runs eight SymbiYosys jobs on mms_asm and eight on the transmit
-block, each property also written as a concurrent assertion in the bound
+``make formal`` runs eight SymbiYosys jobs on mms_asm, eleven on the transmit
+block and fifteen on the replication and elimination block, each property also written as a concurrent assertion in the bound
 checker. Every mms_asm property is proved without a bound. The k-induction jobs
 share 35 strengthening lemmas, which are proved with them, and the packer's
 lemmas are also assertions of the packer's

@@ -252,7 +252,7 @@ corruption or hang. The figures below were measured on the release RTL.
 | line and branch coverage of the RTL | 90% | 523 of 523 lines, 505 of 506 branches (the stall count's stop at its maximum, more than 10^6 cycles of a held egress, is not reached) | `make coverage` |
 | test plan cover points, sampled at the ports, by the model and the path models | every reachable bin | 203 of 203 reachable (166 covergroup bins and 37 checker cover properties), with 2 bins the specification rules out ignored and the full close-order queue left out, each with its reason | `make coverage` |
 | mutants | every row killed or proved equivalent, at most two waived | 30 of 30 killed, two of them by tests added for them, at least four rows per unit (row 14 left with its line and row 32 was drawn in its place) | `make mutants` |
-| formal proofs on mms_frer_rcvy and the buffers | all pass | 15 of 15 jobs: decision timing and the interlock (abc pdr), the 74-cycle access bound and the 69-cycle expiry bound (k-induction at depth 4), no sequence number passed twice by the shadow (k = 2), and on copies with 8-beat buffers and 4 descriptors each receive buffer's ownership and order (both ports) and the send buffer's ownership and per-egress order, all without a bound (k = 3); what leaves m_a and m_b as a bounded check of 15 cycles; the records against a shadow in issue order are proved without a bound (k = 5) outside CI, which together with the shadow's proof gives the once property for all time | `make formal`, and `make formal FORMAL_RCVY_TASKS=rcvy_record` for the records |
+| formal proofs on mms_frer_rcvy and the buffers | all pass | 15 of 15 jobs: decision timing and the interlock (abc pdr), the 74-cycle access bound and the 69-cycle expiry bound (k-induction at depth 4), no sequence number passed twice by the shadow (k = 2) and by the engine as a bounded check of 16 cycles; on copies with 8-beat buffers and 4 descriptors, each receive buffer's ownership and order (both ports) and the send buffer's ownership and per-egress order, all without a bound (k = 3), what leaves m_a and m_b as a bounded check of 15 cycles, and two covers reached; the records against a shadow in issue order are proved without a bound (k = 5) outside CI, which together with the shadow's proof gives the engine's once property for all time | `make formal`, and `make formal FORMAL_RCVY_TASKS=rcvy_record` for the records |
 | synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +231.9 ps, 75,600 cells (21,818 registers), 17,505 um2, with the twenty register files as black boxes | `make synth SYN_TOP=mms_frer` |
 | layout at the slow and fast corners, whole, with the twenty register files | routed, no DRC, no negative setup or hold slack, equal to the RTL | 100,924 cells and 20 register files at 37% utilisation of the standard cells, all 104,449 nets routed, 0 DRC lines; setup +359.9 / +849.9 ps and hold +44.7 / +15.0 ps at the slow / fast corner; routed netlist proved equal to the RTL with the register files compared at their pins; gate-level smoke test from X with the register files' simulation model passes with every control output known after reset | `make pnr SYN_TOP=mms_frer` |
 | protocol models | no violation, each design rule shown necessary | 11 runs hold (the largest 6,675,742 states), 14 counterexamples reproduced with a rule removed | `make model`, `make model-cex` |
