@@ -409,7 +409,7 @@ module mms_txtb_cover (
 
     // A jump that stops the list leaves nothing running
     while (jumps_seen < mms_txtb.gate_model.jumps.size()) begin
-      if (int'(mms_txtb.gate_model.jumps[jumps_seen].kind) != 0) list_running = 1'b0;
+      if (mms_txtb.gate_model.jumps[jumps_seen].restarts) list_running = 1'b0;
       jumps_seen++;
     end
 
