@@ -638,15 +638,15 @@ can be reached.
      - measured (``make coverage``)
    * - RTL lines
      - 90%
-     - 563 of 563 (100%)
+     - 573 of 575 (99.7%)
    * - RTL branches
      - 90%
-     - 356 of 356 (100%)
+     - 372 of 372 (100%)
    * - cover-point bins
      - every reachable bin
      - 134 of 134 (120 covergroup bins and the 14 checker cover properties), none ignored
 
-Every branch is reached. Two branches of mms_merge are reached only by tests
+Every branch is reached. The two lines not reached are in mms_gcl, where a commit accepted while a restart time is still being computed waits for it, and no test commits in those 97 cycles. Two branches of mms_merge are reached only by tests
 written for them. ``test-tx-abandon-continuation-header`` (10 Gb/s) and
 ``test-tx-abandon-continuation-header-2g5`` break a 124-octet preemptable frame
 for a 64-octet express frame and take ``link_up`` low in the decision step of
