@@ -5,8 +5,10 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 
@@ -18,6 +20,10 @@ MAX_WAIVED = 2
 # run is a time-out and never a kill.
 TIME_FACTOR = 10
 TIME_MARGIN = 60
+
+# A faulty copy can report an error on every cycle up to its watchdog, so only
+# the head of each log is kept
+LOG_LIMIT = 4 << 20
 
 
 def read_table(path):
@@ -52,12 +58,33 @@ def make_tree(work, name):
 def make(tree, targets, log_path, limit=None):
     """Exit status of make in the tree, None on a time-out. Each runs outside the caller's jobs."""
     env = {name: value for name, value in os.environ.items() if name not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES")}
-    with open(log_path, "w") as log:
+    process = subprocess.Popen(["make", "--no-print-directory"] + targets, cwd=tree, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, start_new_session=True)
+    stopped = threading.Event()
+
+    def stop():
+        stopped.set()
         try:
-            return subprocess.run(["make", "--no-print-directory"] + targets, cwd=tree, env=env, stdout=log,
-                                  stderr=subprocess.STDOUT, timeout=limit, start_new_session=True).returncode
-        except subprocess.TimeoutExpired:
-            return None
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(limit, stop) if limit else None
+    if timer:
+        timer.start()
+    kept = dropped = 0
+    with open(log_path, "wb") as log:
+        for chunk in iter(lambda: process.stdout.read(1 << 16), b""):
+            part = chunk[:max(LOG_LIMIT - kept, 0)]
+            log.write(part)
+            kept += len(part)
+            dropped += len(chunk) - len(part)
+        status = process.wait()
+        if timer:
+            timer.cancel()
+        if dropped:
+            log.write(b"\nrun: %d further bytes of output not kept\n" % dropped)
+    return None if stopped.is_set() else status
 
 
 def elaborates(tree, options):
