@@ -7,28 +7,33 @@ good induction
 drain induction
 pending induction
 wrap reach
+pending_bmc bmc
 
 [options]
 pdr: mode prove
 induction: mode prove
-induction: depth 6
+induction: depth 3
 reach: mode cover
 reach: depth 40
+bmc: mode bmc
+bmc: depth 30
 
 [engines]
 pdr: abc pdr
 induction: smtbmc bitwuzla
 reach: smtbmc bitwuzla
+bmc: smtbmc bitwuzla
 
 [script]
-hold: read_slang -I. -DSTEP_FREE -DCHECK_HOLD mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
-close: read_slang -I. -DSTEP_FREE -DCHECK_CLOSE mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
-order: read_slang -I. -DSTEP_FREE -DLEMMAS -DCHECK_ORDER mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
-once: read_slang -I. -DSTEP_FREE -DLEMMAS -DCHECK_ONCE mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
-good: read_slang -I. -DSTEP_FREE -DLEMMAS -DCHECK_GOOD mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
-drain: read_slang -I. -DSTEP_FREE -DLEMMAS -DCHECK_DRAIN mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
+hold: read_slang -I. -DCHECK_HOLD mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
+close: read_slang -I. -DCHECK_CLOSE mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
+order: read_slang -I. -DLEMMAS -DCHECK_ORDER mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
+once: read_slang -I. -DLEMMAS -DCHECK_ONCE mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
+good: read_slang -I. -DLEMMAS -DCHECK_GOOD mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
+drain: read_slang -I. -DLEMMAS -DCHECK_DRAIN mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
 pending: read_slang -I. -DLEMMAS -DCHECK_PENDING mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
-wrap: read_slang -I. -DSTEP_FREE -DCOVER_WRAP mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
+wrap: read_slang -I. -DCOVER_WRAP mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
+pending_bmc: read_slang -I. -DCHECK_PENDING mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
 prep -top mms_asm_formal
 
 [files]

@@ -65,11 +65,7 @@ module mms_asm_formal (
   wire [4:0] wait_bound = (confirm_wait_k < resume_timeout_k) ? {1'b0, confirm_wait_k} :
       {1'b0, resume_timeout_k};
 
-`ifndef STEP_FREE
-  wire step = 1'b1;
-`else
   wire step = step_choice;
-`endif
 
   // ------------------------------------------------------------------
   // Stream generator
@@ -328,6 +324,7 @@ module mms_asm_formal (
   logic [2:0] t_done_cycles_q;
   logic [2:0] t_fragments_q;
   logic t_paced_q;
+  logic t_pending_paced_q;
 
   wire ev_start = ((s4_word && s4_first) || (s4_end && !s4_word)) &&
       ((s4_class == CLASS_START) || (s4_class == CLASS_CONT));
@@ -411,6 +408,7 @@ module mms_asm_formal (
       t_done_cycles_q <= '0;
       t_fragments_q <= '0;
       t_paced_q <= 1'b0;
+      t_pending_paced_q <= 1'b0;
       t_window_q <= 1'b0;
     end else begin
       if ((t_state_q == T_PENDING) && release_window) t_window_q <= 1'b1;
@@ -447,6 +445,7 @@ module mms_asm_formal (
       if ((t_state_q == T_DONE) && (t_done_cycles_q != '1))
         t_done_cycles_q <= t_done_cycles_q + 1'b1;
       if ((t_state_q == T_OPEN) && !s4_step) t_paced_q <= 1'b1;
+      if ((t_state_q == T_PENDING) && !s4_step) t_pending_paced_q <= 1'b1;
     end
   end
 
@@ -499,6 +498,7 @@ module mms_asm_formal (
   end
 
   wire tag_good_last = asm_obuf_valid && out_tag && asm_obuf_last && out_good;
+  wire paced_release = tag_good_last && (t_state_q == T_PENDING) && t_pending_paced_q;
   wire [COUNT_W:0] good_len = {1'b0, t_bytes_q} + 7'd4;
 
   // ------------------------------------------------------------------
@@ -526,7 +526,7 @@ module mms_asm_formal (
   wire p_drain = !((t_state_q == T_DONE) && (t_bytes_q != '0) && !t_unsure_q &&
                    (t_done_cycles_q >= DRAIN_CYCLES[2:0])) || o_tag_closed_q;
 
-  // A pending frame closes within the wait on a steady line
+  // A pending frame closes within the wait
   wire p_pending = !((t_state_q == T_PENDING) && (t_bytes_q != '0) && !t_unsure_q && !busy_q &&
                      ({1'b0, wait_q} >= {2'd0, wait_bound} + EXPIRY_MARGIN[6:0])) || o_tag_closed_q;
 
@@ -780,13 +780,32 @@ module mms_asm_formal (
        ((closed_cycles_q < 3'd2) || (!hold0_tagged && !hold1_tagged)) &&
        ((closed_cycles_q < 3'd3) || !out_tag_valid));
 
+  // Words counted while the timed actions are held off
+  // mms_asm holds its timed actions off from the word before W0 until the
+  // header is classified, and through a non-express mPacket, whose end
+  // restarts the count. Words still count in the first of these windows,
+  // however far apart they are paced, so a pending frame can be up to three
+  // words past its bound when the hold-off ends.
+  wire wait_blocked = busy_q || w0_next_q || (phase_q == PH_HEADER) || s4_hdr || s4_w0;
+  logic [2:0] wait_gap_q;
+  always_ff @(posedge clk) begin
+    if (init_q || non_express_end || !wait_blocked) wait_gap_q <= 3'd0;
+    else if (s4_step && !busy_q && (wait_gap_q != 3'd7)) wait_gap_q <= wait_gap_q + 3'd1;
+  end
+
+  wire s4_sof = s4_step && w0_next_q;
+  wire lemma_wait_gap = (wait_gap_q <= 3'd3) && (!s4_sof || (wait_gap_q == 3'd0)) &&
+      (!((w0_next_q && !s4_sof) || s4_w0) || (wait_gap_q <= 3'd1)) &&
+      (!(((phase_q == PH_HEADER) && !s4_w0) || s4_hdr) || (wait_gap_q <= 3'd2));
+
   // The wait stays near its bound while the tagged frame is pending
   wire [6:0] wait_level = {1'b0, wait_q};
-  wire [6:0] wait_limit = {2'd0, wait_bound} + 7'd8;
-  wire lemma_pending_wait = (!(hand_tagged && (asm_state == ASM_PENDING)) || t_unsure_q ||
+  wire [6:0] wait_limit = {2'd0, wait_bound} + 7'd1 + {4'd0, wait_gap_q};
+  wire lemma_pending_wait = (!(hand_tagged && (asm_state == ASM_PENDING)) ||
                              (wait_level <= wait_limit)) &&
       (!((t_state_q == T_PENDING) && !tagged_live) || t_unsure_q || o_tag_closed_q ||
-       (closed_cycles_q >= 3'd4) || (wait_level <= wait_limit + 7'd1 + {4'd0, closed_cycles_q}));
+       (closed_cycles_q >= 3'd4) ||
+       (wait_level <= {2'd0, wait_bound} + 7'd5 + {4'd0, closed_cycles_q}));
 
   // Good and complete tagged last beats
   wire good_fields = !t_no_good_q && t_final_q && (t_bytes_q >= MIN_DATA_LEN[COUNT_W-1:0]) &&
@@ -838,6 +857,7 @@ module mms_asm_formal (
 `ifdef COVER_WRAP
       c_wrap : cover (tag_good_last && (t_fragments_q >= 3'd6));
       c_paced : cover (tag_good_last && t_paced_q && (t_fragments_q >= 3'd2));
+      c_pending_paced : cover (paced_release && (wait_bound >= 5'd2));
 `endif
 `ifdef LEMMAS
       a_lemma_generator_phase : assert (lemma_generator_phase);
@@ -871,10 +891,8 @@ module mms_asm_formal (
       a_lemma_closed : assert (lemma_closed);
       a_lemma_drained : assert (lemma_drained);
       a_lemma_released : assert (lemma_released);
-      // Proved with a word on every cycle only, in the pending job
-`ifdef CHECK_PENDING
+      a_lemma_wait_gap : assert (lemma_wait_gap);
       a_lemma_pending_wait : assert (lemma_pending_wait);
-`endif
       a_lemma_good : assert (lemma_good);
       a_lemma_once : assert (lemma_once);
       a_lemma_order : assert (lemma_order);
