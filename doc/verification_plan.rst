@@ -401,32 +401,29 @@ bound checker. The harness and its input assumptions are described beside it
    * - order
      - every octet leaves in its position with its value, only after it entered
      - k-induction
-     - unbounded (induction depth 6)
+     - unbounded (induction depth 3)
    * - once
      - a good frame has exactly the octets its fragments brought
      - k-induction
-     - unbounded (induction depth 6)
+     - unbounded (induction depth 3)
    * - good
      - good status only after a final verdict with no forbidding event, within the length limits
      - k-induction
-     - unbounded (induction depth 6)
+     - unbounded (induction depth 3)
    * - drain
      - a frame closed on the input side has its last beat at the port within 3 cycles of the harness stage
      - k-induction
-     - unbounded (induction depth 6)
+     - unbounded (induction depth 3)
    * - pending
      - a pending frame closes within the smaller wait plus the 16-word margin
      - k-induction
-     - unbounded (induction depth 6), with a word on every cycle
+     - unbounded (induction depth 3)
    * - wrap
-     - covers: a good six-fragment frame whose count wraps past 3, and a good frame with a paced word inside it
+     - covers: a good six-fragment frame whose count wraps past 3, a good frame with a paced word inside it, and a good frame released by the wait after a cycle without a word
      - smtbmc
-     - reached at 28 and 15 cycles
+     - reached at 28, 15 and 12 cycles
 
-The order, once, good and drain jobs leave the word strobe free, so every
-rate is included. The pending job holds for a word on every cycle only,
-because its wait lemma fails induction when words are paced, so at 1 to 5 Gb/s
-the pending wait is checked in simulation only.
+Every job leaves the word strobe free, so every rate is included.
 
 The transmit jobs run on mms_merge, mms_txq and mms_gcl. Two of them are
 proved without a bound and give the word-level order: what a buffer takes

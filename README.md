@@ -177,7 +177,7 @@ corruption or hang. The figures below were measured on the release RTL.
 | line and branch coverage of the RTL | 90% | 296 of 296 lines, 268 of 268 branches | `make coverage` |
 | test plan cover points | every reachable bin | 256 of 256, with 6 bins the specification rules out ignored, each with its reason | `make coverage` |
 | mutants | every row killed or proved equivalent, at most two waived | 35 of 37 killed, 2 waived with reasons, at least three rows per unit | `make mutants` |
-| formal proofs on mms_asm | all pass | 8 of 8 jobs: 7 properties proved without a bound (2 by abc pdr, 5 by k-induction at depth 6), and covers of a six-fragment frame whose count wraps and of a paced frame | `make formal` |
+| formal proofs on mms_asm | all pass | 8 of 8 jobs: 7 properties proved without a bound and with words at any pacing (2 by abc pdr, 5 by k-induction at depth 3), and covers of a six-fragment frame whose count wraps, of a paced frame and of a paced release by the wait | `make formal` |
 | synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +62.9 ps, 29,445 cells, 4,769 um2 | `make synth` |
 | layout at the slow and fast corners | routed, no DRC, no negative setup or hold slack, equal to the RTL | 33,729 cells at 49% utilisation, all 34,467 nets routed, 0 DRC lines; setup +706.2 / +984.1 ps and hold +54.8 / +19.3 ps at the slow / fast corner; routed netlist proved equal to the RTL; gate-level smoke test from X passes with every control output known after reset | `make pnr` |
 | fragment protocol model | no violation | 3 runs hold, up to 4,005,194 states | `make model` |
@@ -285,9 +285,6 @@ Receive block:
   continuation that vanishes from the line without any trace, is released good
   with the fragments received. No receiver can tell it from a real frame. A
   lost mPacket on XGMII leaves line errors, which the design does act on.
-- The pending proof holds for a word on every cycle only, because its wait
-  lemma fails induction when words are paced. At 1 to 5 Gb/s the pending wait
-  is checked in simulation only.
 - Two mutation rows are waived, the most the project allows.
 
 Transmit block:
