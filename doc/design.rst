@@ -1028,12 +1028,12 @@ beat and writes no descriptor, so only frames that may leave hold space, and
 space returns strictly in order from the head of the descriptor queue. The
 cycle after the last beat is the close stage. It writes the descriptor
 (start beat, length, timestamp, tagged, VLAN) and the event, and pulses
-``ev_push``. A lookup answer that arrives after the close stage completes the
+``event_push``. A lookup answer that arrives after the close stage completes the
 event one cycle later.
 
 The event register holds the oldest complete event that has not issued, and
-``ev_valid`` rises in the cycle after the close stage. The engine takes the
-event at the edge where it raises ``ev_ready``. Its decision comes back four
+``event_valid`` rises in the cycle after the close stage. The engine takes the
+event at the edge where it raises ``event_ready``. Its decision comes back four
 cycles later and marks the descriptor it belongs to, because decisions of a
 port return in the order of its events. The head register shows the oldest
 descriptor with its decided, pass and matched flags. A decision for the head
@@ -1065,13 +1065,13 @@ there. ``m_rcv_tready`` steers only the output and skid registers.
    * - cycle
      - step
    * - t + 1
-     - close stage, descriptor and event written, ``ev_push``
+     - close stage, descriptor and event written, ``event_push``
    * - t + 2
-     - ``ev_valid``, the event issues at edge t + 2
+     - ``event_valid``, the event issues at edge t + 2
    * - t + 3 to t + 5
      - pipeline stages 1 to 3, record and timer written at edge t + 5
    * - t + 6
-     - ``dec_valid``, the head shows the pass, and the first row read is issued
+     - ``decision_valid``, the head shows the pass, and the first row read is issued
    * - t + 7
      - the row lands and its first beat goes into the output register at edge t + 7
    * - t + 8
@@ -1220,12 +1220,12 @@ Events, mms_frer_in to mms_frer_rcvy
 
    * - signal
      - meaning
-   * - ``ev_push``
+   * - ``event_push``
      - one pulse per kept frame, in the close stage, so the engine learns the close order
-   * - ``ev_valid``, ``ev_ready``
+   * - ``event_valid``, ``event_ready``
      - the oldest event that has not issued is complete. It issues at the edge where both are high
-   * - ``ev_data``
-     - ``{hit, stream, epoch, tagged, enc_err, seq}``, bit positions ``FR_EV_*``
+   * - ``event_data``
+     - ``{hit, stream, epoch, tagged, encoding_err, seq}``, bit positions ``FR_EVENT_*``
 
 Decisions, mms_frer_rcvy to the ports, mms_frer_elim and mms_frer_regs
 ----------------------------------------------------------------------
@@ -1236,13 +1236,13 @@ Decisions, mms_frer_rcvy to the ports, mms_frer_elim and mms_frer_regs
 
    * - signal
      - meaning
-   * - ``dec_valid``, ``dec_port``
-     - one cycle per frame event, four cycles after its issue. The top gates ``dec_valid`` by port for each mms_frer_in
-   * - ``dec_pass``
+   * - ``decision_valid``, ``decision_port``
+     - one cycle per frame event, four cycles after its issue. The top gates ``decision_valid`` by port for each mms_frer_in
+   * - ``decision_pass``
      - pass, or discard
-   * - ``dec_matched``
+   * - ``decision_matched``
      - hit, and the event's epoch equal to the table's in stage 1
-   * - ``dec_enc_err``
+   * - ``decision_encoding_err``
      - an encoding error of a matched stream, counted by mms_frer_regs
 
 Head descriptor, mms_frer_in to mms_frer_elim
@@ -1254,13 +1254,13 @@ Head descriptor, mms_frer_in to mms_frer_elim
 
    * - signal
      - meaning
-   * - ``hd_valid``
+   * - ``head_valid``
      - the port holds a kept frame that has not been popped
-   * - ``hd_decided``, ``hd_pass``, ``hd_matched``
-     - the decision of that frame, from the cycle in which ``dec_valid`` brings it
-   * - ``hd_start``, ``hd_len``, ``hd_ts``, ``hd_tagged``, ``hd_vlan``
+   * - ``head_decided``, ``head_pass``, ``head_matched``
+     - the decision of that frame, from the cycle in which ``decision_valid`` brings it
+   * - ``head_start``, ``head_len``, ``head_ts``, ``head_tagged``, ``head_vlan``
      - first beat in the buffer, length in octets, timestamp, R-TAG present, VLAN tag present
-   * - ``hd_pop``
+   * - ``head_pop``
      - releases the head frame and its beats. The next descriptor is in the head register one edge later
    * - ``rd_en``, ``rd_addr``, ``rd_data``
      - the buffer's read port, data in the cycle after the read
@@ -1279,7 +1279,7 @@ Gen descriptors and reads, mms_frer_gen to mms_frer_rep
    * - ``a_desc_ptr``, ``b_desc_ptr``
      - each egress's next descriptor. A frame's space returns when both are past it
    * - ``*_desc_rd_idx``, ``*_desc_rd_data``
-     - a combinational read of the descriptor flops, ``{start beat, length, seq, tag, vlan, mask}``, bit positions ``FR_GD_*``
+     - a combinational read of the descriptor flops, ``{start beat, length, seq, tag, vlan, mask}``, bit positions ``FR_GEN_DESC_*``
    * - ``rd_slot``
      - 0 when this cycle's read belongs to A, 1 when it belongs to B
    * - ``*_rd_en``, ``*_rd_addr``, ``rd_data``

@@ -779,7 +779,7 @@ with the target's own arguments) run on its own in a separate folder.
    * - cover-point bins
      - every reachable bin
      - 203 of 203 (166 covergroup bins and 37 checker cover properties), with
-       2 bins ignored and ``c_coq_full`` left out
+       2 bins ignored and ``c_close_order_full`` left out
 
 The branch not reached is in mms_frer_rep, where the stall count stops at its
 maximum. Reaching it takes an egress held with ``tready`` low for more than
@@ -787,11 +787,11 @@ maximum. Reaching it takes an egress held with ``tready`` low for more than
 would add minutes of simulation. The one frer exclusion is the default arm of
 the read of the stream settings page, since every word of that page is mapped.
 
-The cover property ``c_coq_full`` of the recovery checker (the close-order
+The cover property ``c_close_order_full`` of the recovery checker (the close-order
 queue holding 64 events) is not hit. It needs all 64 receive descriptors of
 both ports held by events that have not been applied, while a frame that has
 been decided keeps its descriptor until its release a few cycles later.
-``test-frer-cov-order-full`` fills the queue to 63, which ``c_coq_nearly_full``
+``test-frer-cov-order-full`` fills the queue to 63, which ``c_close_order_nearly_full``
 counts, but never to 64. Whether 64 can be reached at all has not been settled.
 The property is left out of the target by an entry in
 ``dv/coverage/exclusions.txt`` that says so, and it is a known issue.
@@ -1430,5 +1430,5 @@ Known failures
 --------------
 
 No ``test-frer-*`` target is listed in ``KNOWN_FAIL``. The recovery checker's
-cover property ``c_coq_full`` is not hit and is left out of the coverage target
+cover property ``c_close_order_full`` is not hit and is left out of the coverage target
 with its reason (see Coverage).

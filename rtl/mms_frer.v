@@ -80,8 +80,8 @@ module mms_frer (
   wire [FR_STREAMS*FR_HIST_LEN_W-1:0] regs_cfg_hist_len;
   wire [   FR_STREAMS*FR_TICKS_W-1:0] regs_cfg_reset_ticks;
   wire [              FR_STREAMS-1:0] regs_cfg_take_no_seq;
-  wire                                regs_rcv_inst;
-  wire                                regs_gen_inst;
+  wire                                regs_rcv_install;
+  wire                                regs_gen_install;
   wire [             FR_STREAM_W-1:0] regs_inst_index;
   wire                                regs_inst_valid;
   wire [                FR_KEY_W-1:0] regs_inst_key;
@@ -92,36 +92,36 @@ module mms_frer (
   wire [           FR_RC_INDEX_W-1:0] regs_sw_index;
 
   // Stream tables
-  wire                                id_lk_a_hit;
-  wire [             FR_STREAM_W-1:0] id_lk_a_stream;
-  wire [              FR_EPOCH_W-1:0] id_lk_a_epoch;
-  wire                                id_lk_b_hit;
-  wire [             FR_STREAM_W-1:0] id_lk_b_stream;
-  wire [              FR_EPOCH_W-1:0] id_lk_b_epoch;
-  wire                                id_lk_g_hit;
-  wire [             FR_STREAM_W-1:0] id_lk_g_stream;
-  wire [              FR_EPOCH_W-1:0] id_lk_g_epoch;
-  wire [               FR_MASK_W-1:0] id_lk_g_mask;
+  wire                                id_lookup_a_hit;
+  wire [             FR_STREAM_W-1:0] id_lookup_a_stream;
+  wire [              FR_EPOCH_W-1:0] id_lookup_a_epoch;
+  wire                                id_lookup_b_hit;
+  wire [             FR_STREAM_W-1:0] id_lookup_b_stream;
+  wire [              FR_EPOCH_W-1:0] id_lookup_b_epoch;
+  wire                                id_lookup_g_hit;
+  wire [             FR_STREAM_W-1:0] id_lookup_g_stream;
+  wire [              FR_EPOCH_W-1:0] id_lookup_g_epoch;
+  wire [               FR_MASK_W-1:0] id_lookup_g_mask;
   wire [   FR_STREAMS*FR_EPOCH_W-1:0] id_rcv_epochs;
   wire [   FR_STREAMS*FR_EPOCH_W-1:0] id_gen_epochs;
   wire [   FR_STREAMS*FR_ENTRY_W-1:0] id_rcv_table;
   wire [   FR_STREAMS*FR_ENTRY_W-1:0] id_gen_table;
 
   // Receive port A
-  wire                                in_a_lk_valid;
-  wire [                FR_KEY_W-1:0] in_a_lk_key;
-  wire                                in_a_ev_push;
-  wire                                in_a_ev_valid;
-  wire [                 FR_EV_W-1:0] in_a_ev_data;
-  wire                                in_a_hd_valid;
-  wire                                in_a_hd_decided;
-  wire                                in_a_hd_pass;
-  wire                                in_a_hd_matched;
-  wire [            FR_RX_BEAT_W-1:0] in_a_hd_start;
-  wire [                FR_LEN_W-1:0] in_a_hd_len;
-  wire [                 FR_TS_W-1:0] in_a_hd_ts;
-  wire                                in_a_hd_tagged;
-  wire                                in_a_hd_vlan;
+  wire                                in_a_lookup_valid;
+  wire [                FR_KEY_W-1:0] in_a_lookup_key;
+  wire                                in_a_event_push;
+  wire                                in_a_event_valid;
+  wire [              FR_EVENT_W-1:0] in_a_event_data;
+  wire                                in_a_head_valid;
+  wire                                in_a_head_decided;
+  wire                                in_a_head_pass;
+  wire                                in_a_head_matched;
+  wire [            FR_RX_BEAT_W-1:0] in_a_head_start;
+  wire [                FR_LEN_W-1:0] in_a_head_len;
+  wire [                 FR_TS_W-1:0] in_a_head_ts;
+  wire                                in_a_head_tagged;
+  wire                                in_a_head_vlan;
   wire [                FR_ROW_W-1:0] in_a_rd_data;
   wire                                in_a_cnt_frame;
   wire                                in_a_cnt_bad;
@@ -129,20 +129,20 @@ module mms_frer (
   wire                                in_a_cnt_oversize;
 
   // Receive port B
-  wire                                in_b_lk_valid;
-  wire [                FR_KEY_W-1:0] in_b_lk_key;
-  wire                                in_b_ev_push;
-  wire                                in_b_ev_valid;
-  wire [                 FR_EV_W-1:0] in_b_ev_data;
-  wire                                in_b_hd_valid;
-  wire                                in_b_hd_decided;
-  wire                                in_b_hd_pass;
-  wire                                in_b_hd_matched;
-  wire [            FR_RX_BEAT_W-1:0] in_b_hd_start;
-  wire [                FR_LEN_W-1:0] in_b_hd_len;
-  wire [                 FR_TS_W-1:0] in_b_hd_ts;
-  wire                                in_b_hd_tagged;
-  wire                                in_b_hd_vlan;
+  wire                                in_b_lookup_valid;
+  wire [                FR_KEY_W-1:0] in_b_lookup_key;
+  wire                                in_b_event_push;
+  wire                                in_b_event_valid;
+  wire [              FR_EVENT_W-1:0] in_b_event_data;
+  wire                                in_b_head_valid;
+  wire                                in_b_head_decided;
+  wire                                in_b_head_pass;
+  wire                                in_b_head_matched;
+  wire [            FR_RX_BEAT_W-1:0] in_b_head_start;
+  wire [                FR_LEN_W-1:0] in_b_head_len;
+  wire [                 FR_TS_W-1:0] in_b_head_ts;
+  wire                                in_b_head_tagged;
+  wire                                in_b_head_vlan;
   wire [                FR_ROW_W-1:0] in_b_rd_data;
   wire                                in_b_cnt_frame;
   wire                                in_b_cnt_bad;
@@ -150,27 +150,27 @@ module mms_frer (
   wire                                in_b_cnt_oversize;
 
   // Recovery engine
-  wire                                rcvy_ev_a_ready;
-  wire                                rcvy_ev_b_ready;
-  wire                                rcvy_dec_valid;
-  wire                                rcvy_dec_port;
-  wire                                rcvy_dec_pass;
-  wire                                rcvy_dec_matched;
-  wire                                rcvy_dec_enc_err;
+  wire                                rcvy_event_a_ready;
+  wire                                rcvy_event_b_ready;
+  wire                                rcvy_decision_valid;
+  wire                                rcvy_decision_port;
+  wire                                rcvy_decision_pass;
+  wire                                rcvy_decision_matched;
+  wire                                rcvy_decision_encoding_err;
   wire                                rcvy_sw_done;
   wire [                FR_CNT_W-1:0] rcvy_sw_rdata;
 
   // Elimination egress
-  wire                                elim_a_hd_pop;
+  wire                                elim_a_head_pop;
   wire                                elim_a_rd_en;
   wire [             FR_RX_ROW_W-1:0] elim_a_rd_addr;
-  wire                                elim_b_hd_pop;
+  wire                                elim_b_head_pop;
   wire                                elim_b_rd_en;
   wire [             FR_RX_ROW_W-1:0] elim_b_rd_addr;
 
   // Sequence generation
-  wire                                gen_lk_valid;
-  wire [                FR_KEY_W-1:0] gen_lk_key;
+  wire                                gen_lookup_valid;
+  wire [                FR_KEY_W-1:0] gen_lookup_key;
   wire [     FR_STREAMS*FR_SEQ_W-1:0] gen_seq;
   wire                                gen_cnt_frame;
   wire                                gen_cnt_abort;
@@ -179,8 +179,8 @@ module mms_frer (
   wire                                gen_cnt_sent_valid;
   wire [             FR_STREAM_W-1:0] gen_cnt_sent_stream;
   wire [           FR_DESC_PTR_W-1:0] gen_desc_tail;
-  wire [                 FR_GD_W-1:0] gen_a_desc_rd_data;
-  wire [                 FR_GD_W-1:0] gen_b_desc_rd_data;
+  wire [           FR_GEN_DESC_W-1:0] gen_a_desc_rd_data;
+  wire [           FR_GEN_DESC_W-1:0] gen_b_desc_rd_data;
   wire                                gen_rd_slot;
   wire [                FR_ROW_W-1:0] gen_rd_data;
 
@@ -201,8 +201,8 @@ module mms_frer (
   wire                                rep_b_cnt_skipped;
 
   // Decisions and gen buffer read slots per port, 0 for A and 1 for B
-  wire                                dec_a_valid = rcvy_dec_valid && !rcvy_dec_port;
-  wire                                dec_b_valid = rcvy_dec_valid && rcvy_dec_port;
+  wire                                decision_a_valid = rcvy_decision_valid && !rcvy_decision_port;
+  wire                                decision_b_valid = rcvy_decision_valid && rcvy_decision_port;
   wire                                rd_slot_a = !gen_rd_slot;
   wire                                rd_slot_b = gen_rd_slot;
 
@@ -215,192 +215,192 @@ module mms_frer (
 
   // Stream identification
   mms_frer_id u_id (
-      .clk        (clk),
-      .rst_n      (rst_n_sync),
-      .rcv_inst   (regs_rcv_inst),
-      .gen_inst   (regs_gen_inst),
-      .inst_index (regs_inst_index),
-      .inst_valid (regs_inst_valid),
-      .inst_key   (regs_inst_key),
-      .inst_mask  (regs_inst_mask),
-      .lk_a_valid (in_a_lk_valid),
-      .lk_a_key   (in_a_lk_key),
-      .lk_a_hit   (id_lk_a_hit),
-      .lk_a_stream(id_lk_a_stream),
-      .lk_a_epoch (id_lk_a_epoch),
-      .lk_b_valid (in_b_lk_valid),
-      .lk_b_key   (in_b_lk_key),
-      .lk_b_hit   (id_lk_b_hit),
-      .lk_b_stream(id_lk_b_stream),
-      .lk_b_epoch (id_lk_b_epoch),
-      .lk_g_valid (gen_lk_valid),
-      .lk_g_key   (gen_lk_key),
-      .lk_g_hit   (id_lk_g_hit),
-      .lk_g_stream(id_lk_g_stream),
-      .lk_g_epoch (id_lk_g_epoch),
-      .lk_g_mask  (id_lk_g_mask),
-      .rcv_epochs (id_rcv_epochs),
-      .gen_epochs (id_gen_epochs),
-      .rcv_table  (id_rcv_table),
-      .gen_table  (id_gen_table)
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .rcv_install    (regs_rcv_install),
+      .gen_install    (regs_gen_install),
+      .inst_index     (regs_inst_index),
+      .inst_valid     (regs_inst_valid),
+      .inst_key       (regs_inst_key),
+      .inst_mask      (regs_inst_mask),
+      .lookup_a_valid (in_a_lookup_valid),
+      .lookup_a_key   (in_a_lookup_key),
+      .lookup_a_hit   (id_lookup_a_hit),
+      .lookup_a_stream(id_lookup_a_stream),
+      .lookup_a_epoch (id_lookup_a_epoch),
+      .lookup_b_valid (in_b_lookup_valid),
+      .lookup_b_key   (in_b_lookup_key),
+      .lookup_b_hit   (id_lookup_b_hit),
+      .lookup_b_stream(id_lookup_b_stream),
+      .lookup_b_epoch (id_lookup_b_epoch),
+      .lookup_g_valid (gen_lookup_valid),
+      .lookup_g_key   (gen_lookup_key),
+      .lookup_g_hit   (id_lookup_g_hit),
+      .lookup_g_stream(id_lookup_g_stream),
+      .lookup_g_epoch (id_lookup_g_epoch),
+      .lookup_g_mask  (id_lookup_g_mask),
+      .rcv_epochs     (id_rcv_epochs),
+      .gen_epochs     (id_gen_epochs),
+      .rcv_table      (id_rcv_table),
+      .gen_table      (id_gen_table)
   );
 
   // Receive ports
   mms_frer_in u_in_a (
-      .clk         (clk),
-      .rst_n       (rst_n_sync),
-      .s_tvalid    (s_a_tvalid),
-      .s_tready    (s_a_tready),
-      .s_tdata     (s_a_tdata),
-      .s_tkeep     (s_a_tkeep),
-      .s_tlast     (s_a_tlast),
-      .s_tuser     (s_a_tuser),
-      .cfg_rcv_en  (regs_cfg_rcv_en),
-      .lk_valid    (in_a_lk_valid),
-      .lk_key      (in_a_lk_key),
-      .lk_hit      (id_lk_a_hit),
-      .lk_stream   (id_lk_a_stream),
-      .lk_epoch    (id_lk_a_epoch),
-      .ev_push     (in_a_ev_push),
-      .ev_valid    (in_a_ev_valid),
-      .ev_data     (in_a_ev_data),
-      .ev_ready    (rcvy_ev_a_ready),
-      .dec_valid   (dec_a_valid),
-      .dec_pass    (rcvy_dec_pass),
-      .dec_matched (rcvy_dec_matched),
-      .hd_valid    (in_a_hd_valid),
-      .hd_decided  (in_a_hd_decided),
-      .hd_pass     (in_a_hd_pass),
-      .hd_matched  (in_a_hd_matched),
-      .hd_start    (in_a_hd_start),
-      .hd_len      (in_a_hd_len),
-      .hd_ts       (in_a_hd_ts),
-      .hd_tagged   (in_a_hd_tagged),
-      .hd_vlan     (in_a_hd_vlan),
-      .hd_pop      (elim_a_hd_pop),
-      .rd_en       (elim_a_rd_en),
-      .rd_addr     (elim_a_rd_addr),
-      .rd_data     (in_a_rd_data),
-      .cnt_frame   (in_a_cnt_frame),
-      .cnt_bad     (in_a_cnt_bad),
-      .cnt_no_room (in_a_cnt_no_room),
-      .cnt_oversize(in_a_cnt_oversize)
+      .clk             (clk),
+      .rst_n           (rst_n_sync),
+      .s_tvalid        (s_a_tvalid),
+      .s_tready        (s_a_tready),
+      .s_tdata         (s_a_tdata),
+      .s_tkeep         (s_a_tkeep),
+      .s_tlast         (s_a_tlast),
+      .s_tuser         (s_a_tuser),
+      .cfg_rcv_en      (regs_cfg_rcv_en),
+      .lookup_valid    (in_a_lookup_valid),
+      .lookup_key      (in_a_lookup_key),
+      .lookup_hit      (id_lookup_a_hit),
+      .lookup_stream   (id_lookup_a_stream),
+      .lookup_epoch    (id_lookup_a_epoch),
+      .event_push      (in_a_event_push),
+      .event_valid     (in_a_event_valid),
+      .event_data      (in_a_event_data),
+      .event_ready     (rcvy_event_a_ready),
+      .decision_valid  (decision_a_valid),
+      .decision_pass   (rcvy_decision_pass),
+      .decision_matched(rcvy_decision_matched),
+      .head_valid      (in_a_head_valid),
+      .head_decided    (in_a_head_decided),
+      .head_pass       (in_a_head_pass),
+      .head_matched    (in_a_head_matched),
+      .head_start      (in_a_head_start),
+      .head_len        (in_a_head_len),
+      .head_ts         (in_a_head_ts),
+      .head_tagged     (in_a_head_tagged),
+      .head_vlan       (in_a_head_vlan),
+      .head_pop        (elim_a_head_pop),
+      .rd_en           (elim_a_rd_en),
+      .rd_addr         (elim_a_rd_addr),
+      .rd_data         (in_a_rd_data),
+      .cnt_frame       (in_a_cnt_frame),
+      .cnt_bad         (in_a_cnt_bad),
+      .cnt_no_room     (in_a_cnt_no_room),
+      .cnt_oversize    (in_a_cnt_oversize)
   );
 
   mms_frer_in u_in_b (
-      .clk         (clk),
-      .rst_n       (rst_n_sync),
-      .s_tvalid    (s_b_tvalid),
-      .s_tready    (s_b_tready),
-      .s_tdata     (s_b_tdata),
-      .s_tkeep     (s_b_tkeep),
-      .s_tlast     (s_b_tlast),
-      .s_tuser     (s_b_tuser),
-      .cfg_rcv_en  (regs_cfg_rcv_en),
-      .lk_valid    (in_b_lk_valid),
-      .lk_key      (in_b_lk_key),
-      .lk_hit      (id_lk_b_hit),
-      .lk_stream   (id_lk_b_stream),
-      .lk_epoch    (id_lk_b_epoch),
-      .ev_push     (in_b_ev_push),
-      .ev_valid    (in_b_ev_valid),
-      .ev_data     (in_b_ev_data),
-      .ev_ready    (rcvy_ev_b_ready),
-      .dec_valid   (dec_b_valid),
-      .dec_pass    (rcvy_dec_pass),
-      .dec_matched (rcvy_dec_matched),
-      .hd_valid    (in_b_hd_valid),
-      .hd_decided  (in_b_hd_decided),
-      .hd_pass     (in_b_hd_pass),
-      .hd_matched  (in_b_hd_matched),
-      .hd_start    (in_b_hd_start),
-      .hd_len      (in_b_hd_len),
-      .hd_ts       (in_b_hd_ts),
-      .hd_tagged   (in_b_hd_tagged),
-      .hd_vlan     (in_b_hd_vlan),
-      .hd_pop      (elim_b_hd_pop),
-      .rd_en       (elim_b_rd_en),
-      .rd_addr     (elim_b_rd_addr),
-      .rd_data     (in_b_rd_data),
-      .cnt_frame   (in_b_cnt_frame),
-      .cnt_bad     (in_b_cnt_bad),
-      .cnt_no_room (in_b_cnt_no_room),
-      .cnt_oversize(in_b_cnt_oversize)
+      .clk             (clk),
+      .rst_n           (rst_n_sync),
+      .s_tvalid        (s_b_tvalid),
+      .s_tready        (s_b_tready),
+      .s_tdata         (s_b_tdata),
+      .s_tkeep         (s_b_tkeep),
+      .s_tlast         (s_b_tlast),
+      .s_tuser         (s_b_tuser),
+      .cfg_rcv_en      (regs_cfg_rcv_en),
+      .lookup_valid    (in_b_lookup_valid),
+      .lookup_key      (in_b_lookup_key),
+      .lookup_hit      (id_lookup_b_hit),
+      .lookup_stream   (id_lookup_b_stream),
+      .lookup_epoch    (id_lookup_b_epoch),
+      .event_push      (in_b_event_push),
+      .event_valid     (in_b_event_valid),
+      .event_data      (in_b_event_data),
+      .event_ready     (rcvy_event_b_ready),
+      .decision_valid  (decision_b_valid),
+      .decision_pass   (rcvy_decision_pass),
+      .decision_matched(rcvy_decision_matched),
+      .head_valid      (in_b_head_valid),
+      .head_decided    (in_b_head_decided),
+      .head_pass       (in_b_head_pass),
+      .head_matched    (in_b_head_matched),
+      .head_start      (in_b_head_start),
+      .head_len        (in_b_head_len),
+      .head_ts         (in_b_head_ts),
+      .head_tagged     (in_b_head_tagged),
+      .head_vlan       (in_b_head_vlan),
+      .head_pop        (elim_b_head_pop),
+      .rd_en           (elim_b_rd_en),
+      .rd_addr         (elim_b_rd_addr),
+      .rd_data         (in_b_rd_data),
+      .cnt_frame       (in_b_cnt_frame),
+      .cnt_bad         (in_b_cnt_bad),
+      .cnt_no_room     (in_b_cnt_no_room),
+      .cnt_oversize    (in_b_cnt_oversize)
   );
 
   // Sequence recovery
   mms_frer_rcvy u_rcvy (
-      .clk             (clk),
-      .rst_n           (rst_n_sync),
-      .ev_a_push       (in_a_ev_push),
-      .ev_a_valid      (in_a_ev_valid),
-      .ev_a_data       (in_a_ev_data),
-      .ev_a_ready      (rcvy_ev_a_ready),
-      .ev_b_push       (in_b_ev_push),
-      .ev_b_valid      (in_b_ev_valid),
-      .ev_b_data       (in_b_ev_data),
-      .ev_b_ready      (rcvy_ev_b_ready),
-      .dec_valid       (rcvy_dec_valid),
-      .dec_port        (rcvy_dec_port),
-      .dec_pass        (rcvy_dec_pass),
-      .dec_matched     (rcvy_dec_matched),
-      .dec_enc_err     (rcvy_dec_enc_err),
-      .rcv_epochs      (id_rcv_epochs),
-      .inst_valid      (regs_rcv_inst),
-      .inst_stream     (regs_inst_index),
-      .cfg_hist_len    (regs_cfg_hist_len),
-      .cfg_reset_ticks (regs_cfg_reset_ticks),
-      .cfg_take_no_seq (regs_cfg_take_no_seq),
-      .cfg_tick_cycles (regs_cfg_tick_cycles),
-      .cfg_tick_restart(regs_cfg_tick_restart),
-      .sw_valid        (regs_sw_valid),
-      .sw_op           (regs_sw_op),
-      .sw_stream       (regs_sw_stream),
-      .sw_index        (regs_sw_index),
-      .sw_done         (rcvy_sw_done),
-      .sw_rdata        (rcvy_sw_rdata)
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .event_a_push         (in_a_event_push),
+      .event_a_valid        (in_a_event_valid),
+      .event_a_data         (in_a_event_data),
+      .event_a_ready        (rcvy_event_a_ready),
+      .event_b_push         (in_b_event_push),
+      .event_b_valid        (in_b_event_valid),
+      .event_b_data         (in_b_event_data),
+      .event_b_ready        (rcvy_event_b_ready),
+      .decision_valid       (rcvy_decision_valid),
+      .decision_port        (rcvy_decision_port),
+      .decision_pass        (rcvy_decision_pass),
+      .decision_matched     (rcvy_decision_matched),
+      .decision_encoding_err(rcvy_decision_encoding_err),
+      .rcv_epochs           (id_rcv_epochs),
+      .install_valid        (regs_rcv_install),
+      .install_stream       (regs_inst_index),
+      .cfg_hist_len         (regs_cfg_hist_len),
+      .cfg_reset_ticks      (regs_cfg_reset_ticks),
+      .cfg_take_no_seq      (regs_cfg_take_no_seq),
+      .cfg_tick_cycles      (regs_cfg_tick_cycles),
+      .cfg_tick_restart     (regs_cfg_tick_restart),
+      .sw_valid             (regs_sw_valid),
+      .sw_op                (regs_sw_op),
+      .sw_stream            (regs_sw_stream),
+      .sw_index             (regs_sw_index),
+      .sw_done              (rcvy_sw_done),
+      .sw_rdata             (rcvy_sw_rdata)
   );
 
   // Elimination egress to the host
   mms_frer_elim u_elim (
-      .clk         (clk),
-      .rst_n       (rst_n_sync),
-      .cfg_strip   (regs_cfg_strip),
-      .dec_valid   (rcvy_dec_valid),
-      .dec_port    (rcvy_dec_port),
-      .dec_pass    (rcvy_dec_pass),
-      .a_hd_valid  (in_a_hd_valid),
-      .a_hd_decided(in_a_hd_decided),
-      .a_hd_pass   (in_a_hd_pass),
-      .a_hd_matched(in_a_hd_matched),
-      .a_hd_start  (in_a_hd_start),
-      .a_hd_len    (in_a_hd_len),
-      .a_hd_ts     (in_a_hd_ts),
-      .a_hd_tagged (in_a_hd_tagged),
-      .a_hd_vlan   (in_a_hd_vlan),
-      .a_hd_pop    (elim_a_hd_pop),
-      .a_rd_en     (elim_a_rd_en),
-      .a_rd_addr   (elim_a_rd_addr),
-      .a_rd_data   (in_a_rd_data),
-      .b_hd_valid  (in_b_hd_valid),
-      .b_hd_decided(in_b_hd_decided),
-      .b_hd_pass   (in_b_hd_pass),
-      .b_hd_matched(in_b_hd_matched),
-      .b_hd_start  (in_b_hd_start),
-      .b_hd_len    (in_b_hd_len),
-      .b_hd_ts     (in_b_hd_ts),
-      .b_hd_tagged (in_b_hd_tagged),
-      .b_hd_vlan   (in_b_hd_vlan),
-      .b_hd_pop    (elim_b_hd_pop),
-      .b_rd_en     (elim_b_rd_en),
-      .b_rd_addr   (elim_b_rd_addr),
-      .b_rd_data   (in_b_rd_data),
-      .m_rcv_tvalid(m_rcv_tvalid),
-      .m_rcv_tready(m_rcv_tready),
-      .m_rcv_tdata (m_rcv_tdata),
-      .m_rcv_tkeep (m_rcv_tkeep),
-      .m_rcv_tlast (m_rcv_tlast),
-      .m_rcv_tuser (m_rcv_tuser)
+      .clk           (clk),
+      .rst_n         (rst_n_sync),
+      .cfg_strip     (regs_cfg_strip),
+      .decision_valid(rcvy_decision_valid),
+      .decision_port (rcvy_decision_port),
+      .decision_pass (rcvy_decision_pass),
+      .a_head_valid  (in_a_head_valid),
+      .a_head_decided(in_a_head_decided),
+      .a_head_pass   (in_a_head_pass),
+      .a_head_matched(in_a_head_matched),
+      .a_head_start  (in_a_head_start),
+      .a_head_len    (in_a_head_len),
+      .a_head_ts     (in_a_head_ts),
+      .a_head_tagged (in_a_head_tagged),
+      .a_head_vlan   (in_a_head_vlan),
+      .a_head_pop    (elim_a_head_pop),
+      .a_rd_en       (elim_a_rd_en),
+      .a_rd_addr     (elim_a_rd_addr),
+      .a_rd_data     (in_a_rd_data),
+      .b_head_valid  (in_b_head_valid),
+      .b_head_decided(in_b_head_decided),
+      .b_head_pass   (in_b_head_pass),
+      .b_head_matched(in_b_head_matched),
+      .b_head_start  (in_b_head_start),
+      .b_head_len    (in_b_head_len),
+      .b_head_ts     (in_b_head_ts),
+      .b_head_tagged (in_b_head_tagged),
+      .b_head_vlan   (in_b_head_vlan),
+      .b_head_pop    (elim_b_head_pop),
+      .b_rd_en       (elim_b_rd_en),
+      .b_rd_addr     (elim_b_rd_addr),
+      .b_rd_data     (in_b_rd_data),
+      .m_rcv_tvalid  (m_rcv_tvalid),
+      .m_rcv_tready  (m_rcv_tready),
+      .m_rcv_tdata   (m_rcv_tdata),
+      .m_rcv_tkeep   (m_rcv_tkeep),
+      .m_rcv_tlast   (m_rcv_tlast),
+      .m_rcv_tuser   (m_rcv_tuser)
   );
 
   // Sequence generation and the gen buffer
@@ -415,15 +415,15 @@ module mms_frer (
       .s_tuser          (s_gen_tuser),
       .cfg_gen_en       (regs_cfg_gen_en),
       .cfg_default_ports(regs_cfg_default_ports),
-      .lk_valid         (gen_lk_valid),
-      .lk_key           (gen_lk_key),
-      .lk_hit           (id_lk_g_hit),
-      .lk_stream        (id_lk_g_stream),
-      .lk_epoch         (id_lk_g_epoch),
-      .lk_mask          (id_lk_g_mask),
+      .lookup_valid     (gen_lookup_valid),
+      .lookup_key       (gen_lookup_key),
+      .lookup_hit       (id_lookup_g_hit),
+      .lookup_stream    (id_lookup_g_stream),
+      .lookup_epoch     (id_lookup_g_epoch),
+      .lookup_mask      (id_lookup_g_mask),
       .gen_epochs       (id_gen_epochs),
-      .inst_valid       (regs_gen_inst),
-      .inst_stream      (regs_inst_index),
+      .install_valid    (regs_gen_install),
+      .install_stream   (regs_inst_index),
       .gen_seq          (gen_seq),
       .cnt_frame        (gen_cnt_frame),
       .cnt_abort        (gen_cnt_abort),
@@ -499,67 +499,67 @@ module mms_frer (
 
   // Registers
   mms_frer_regs u_regs (
-      .clk                (clk),
-      .rst_n              (rst_n_sync),
-      .psel               (psel),
-      .penable            (penable),
-      .pwrite             (pwrite),
-      .paddr              (paddr),
-      .pwdata             (pwdata),
-      .prdata             (prdata),
-      .pready             (pready),
-      .pslverr            (pslverr),
-      .cfg_rcv_en         (regs_cfg_rcv_en),
-      .cfg_gen_en         (regs_cfg_gen_en),
-      .cfg_strip          (regs_cfg_strip),
-      .cfg_default_ports  (regs_cfg_default_ports),
-      .cfg_tick_cycles    (regs_cfg_tick_cycles),
-      .cfg_tick_restart   (regs_cfg_tick_restart),
-      .cfg_stall_cycles   (regs_cfg_stall_cycles),
-      .cfg_hist_len       (regs_cfg_hist_len),
-      .cfg_reset_ticks    (regs_cfg_reset_ticks),
-      .cfg_take_no_seq    (regs_cfg_take_no_seq),
-      .rcv_inst           (regs_rcv_inst),
-      .gen_inst           (regs_gen_inst),
-      .inst_index         (regs_inst_index),
-      .inst_valid         (regs_inst_valid),
-      .inst_key           (regs_inst_key),
-      .inst_mask          (regs_inst_mask),
-      .rcv_table          (id_rcv_table),
-      .gen_table          (id_gen_table),
-      .rcv_epochs         (id_rcv_epochs),
-      .gen_epochs         (id_gen_epochs),
-      .sw_valid           (regs_sw_valid),
-      .sw_op              (regs_sw_op),
-      .sw_stream          (regs_sw_stream),
-      .sw_index           (regs_sw_index),
-      .sw_done            (rcvy_sw_done),
-      .sw_rdata           (rcvy_sw_rdata),
-      .gen_seq            (gen_seq),
-      .discard_mode       ({rep_b_discard_mode, rep_a_discard_mode}),
-      .a_cnt_frame        (in_a_cnt_frame),
-      .a_cnt_bad          (in_a_cnt_bad),
-      .a_cnt_no_room      (in_a_cnt_no_room),
-      .a_cnt_oversize     (in_a_cnt_oversize),
-      .b_cnt_frame        (in_b_cnt_frame),
-      .b_cnt_bad          (in_b_cnt_bad),
-      .b_cnt_no_room      (in_b_cnt_no_room),
-      .b_cnt_oversize     (in_b_cnt_oversize),
-      .dec_valid          (rcvy_dec_valid),
-      .dec_port           (rcvy_dec_port),
-      .dec_pass           (rcvy_dec_pass),
-      .dec_matched        (rcvy_dec_matched),
-      .dec_enc_err        (rcvy_dec_enc_err),
-      .gen_cnt_frame      (gen_cnt_frame),
-      .gen_cnt_abort      (gen_cnt_abort),
-      .gen_cnt_len_err    (gen_cnt_len_err),
-      .gen_cnt_unmatched  (gen_cnt_unmatched),
-      .gen_cnt_sent_valid (gen_cnt_sent_valid),
-      .gen_cnt_sent_stream(gen_cnt_sent_stream),
-      .a_cnt_sent         (rep_a_cnt_sent),
-      .a_cnt_skipped      (rep_a_cnt_skipped),
-      .b_cnt_sent         (rep_b_cnt_sent),
-      .b_cnt_skipped      (rep_b_cnt_skipped)
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .psel                 (psel),
+      .penable              (penable),
+      .pwrite               (pwrite),
+      .paddr                (paddr),
+      .pwdata               (pwdata),
+      .prdata               (prdata),
+      .pready               (pready),
+      .pslverr              (pslverr),
+      .cfg_rcv_en           (regs_cfg_rcv_en),
+      .cfg_gen_en           (regs_cfg_gen_en),
+      .cfg_strip            (regs_cfg_strip),
+      .cfg_default_ports    (regs_cfg_default_ports),
+      .cfg_tick_cycles      (regs_cfg_tick_cycles),
+      .cfg_tick_restart     (regs_cfg_tick_restart),
+      .cfg_stall_cycles     (regs_cfg_stall_cycles),
+      .cfg_hist_len         (regs_cfg_hist_len),
+      .cfg_reset_ticks      (regs_cfg_reset_ticks),
+      .cfg_take_no_seq      (regs_cfg_take_no_seq),
+      .rcv_install          (regs_rcv_install),
+      .gen_install          (regs_gen_install),
+      .inst_index           (regs_inst_index),
+      .inst_valid           (regs_inst_valid),
+      .inst_key             (regs_inst_key),
+      .inst_mask            (regs_inst_mask),
+      .rcv_table            (id_rcv_table),
+      .gen_table            (id_gen_table),
+      .rcv_epochs           (id_rcv_epochs),
+      .gen_epochs           (id_gen_epochs),
+      .sw_valid             (regs_sw_valid),
+      .sw_op                (regs_sw_op),
+      .sw_stream            (regs_sw_stream),
+      .sw_index             (regs_sw_index),
+      .sw_done              (rcvy_sw_done),
+      .sw_rdata             (rcvy_sw_rdata),
+      .gen_seq              (gen_seq),
+      .discard_mode         ({rep_b_discard_mode, rep_a_discard_mode}),
+      .a_cnt_frame          (in_a_cnt_frame),
+      .a_cnt_bad            (in_a_cnt_bad),
+      .a_cnt_no_room        (in_a_cnt_no_room),
+      .a_cnt_oversize       (in_a_cnt_oversize),
+      .b_cnt_frame          (in_b_cnt_frame),
+      .b_cnt_bad            (in_b_cnt_bad),
+      .b_cnt_no_room        (in_b_cnt_no_room),
+      .b_cnt_oversize       (in_b_cnt_oversize),
+      .decision_valid       (rcvy_decision_valid),
+      .decision_port        (rcvy_decision_port),
+      .decision_pass        (rcvy_decision_pass),
+      .decision_matched     (rcvy_decision_matched),
+      .decision_encoding_err(rcvy_decision_encoding_err),
+      .gen_cnt_frame        (gen_cnt_frame),
+      .gen_cnt_abort        (gen_cnt_abort),
+      .gen_cnt_len_err      (gen_cnt_len_err),
+      .gen_cnt_unmatched    (gen_cnt_unmatched),
+      .gen_cnt_sent_valid   (gen_cnt_sent_valid),
+      .gen_cnt_sent_stream  (gen_cnt_sent_stream),
+      .a_cnt_sent           (rep_a_cnt_sent),
+      .a_cnt_skipped        (rep_a_cnt_skipped),
+      .b_cnt_sent           (rep_b_cnt_sent),
+      .b_cnt_skipped        (rep_b_cnt_skipped)
   );
 
 endmodule

@@ -9,34 +9,34 @@ module mms_frer_elim (
     input  wire        rst_n,
     input  wire        cfg_strip,
     // decisions
-    input  wire        dec_valid,
-    input  wire        dec_port,
-    input  wire        dec_pass,
+    input  wire        decision_valid,
+    input  wire        decision_port,
+    input  wire        decision_pass,
     // port A head and read port
-    input  wire        a_hd_valid,
-    input  wire        a_hd_decided,
-    input  wire        a_hd_pass,
-    input  wire        a_hd_matched,
-    input  wire [10:0] a_hd_start,
-    input  wire [10:0] a_hd_len,
-    input  wire [63:0] a_hd_ts,
-    input  wire        a_hd_tagged,
-    input  wire        a_hd_vlan,
-    output wire        a_hd_pop,
+    input  wire        a_head_valid,
+    input  wire        a_head_decided,
+    input  wire        a_head_pass,
+    input  wire        a_head_matched,
+    input  wire [10:0] a_head_start,
+    input  wire [10:0] a_head_len,
+    input  wire [63:0] a_head_ts,
+    input  wire        a_head_tagged,
+    input  wire        a_head_vlan,
+    output wire        a_head_pop,
     output wire        a_rd_en,
     output wire [ 9:0] a_rd_addr,
     input  wire [63:0] a_rd_data,
     // port B head and read port
-    input  wire        b_hd_valid,
-    input  wire        b_hd_decided,
-    input  wire        b_hd_pass,
-    input  wire        b_hd_matched,
-    input  wire [10:0] b_hd_start,
-    input  wire [10:0] b_hd_len,
-    input  wire [63:0] b_hd_ts,
-    input  wire        b_hd_tagged,
-    input  wire        b_hd_vlan,
-    output wire        b_hd_pop,
+    input  wire        b_head_valid,
+    input  wire        b_head_decided,
+    input  wire        b_head_pass,
+    input  wire        b_head_matched,
+    input  wire [10:0] b_head_start,
+    input  wire [10:0] b_head_len,
+    input  wire [63:0] b_head_ts,
+    input  wire        b_head_tagged,
+    input  wire        b_head_vlan,
+    output wire        b_head_pop,
     output wire        b_rd_en,
     output wire [ 9:0] b_rd_addr,
     input  wire [63:0] b_rd_data,
@@ -65,7 +65,7 @@ module mms_frer_elim (
 
   localparam integer BEAT_CNT_W = 9;
   localparam [BEAT_CNT_W-1:0] BEAT_CNT_ONE = 9'd1;
-  localparam [BEAT_CNT_W-1:0] OUTS_TWO = 9'd2;
+  localparam [BEAT_CNT_W-1:0] OUT_BEATS_TWO = 9'd2;
   localparam [FR_ORDER_IDX_W:0] ORDER_ONE = 7'd1;
   localparam [FR_RX_ROW_W-1:0] ROW_ONE = 10'd1;
   localparam [FR_LEN_W-1:0] LEN_ONE_BEAT = 11'd4;
@@ -83,27 +83,27 @@ module mms_frer_elim (
 
   // Beat queue between the reads and the output stage. The reader keeps room
   // for everything in flight, and the output stage needs up to three beats.
-  localparam integer BQ_DEPTH = 8;
-  localparam integer BQ_CNT_W = 4;
-  localparam [BQ_CNT_W-1:0] BQ_FULL = BQ_DEPTH[BQ_CNT_W-1:0];
-  localparam [BQ_CNT_W-1:0] BQ_START_MAX = BQ_FULL - 4'd2;
+  localparam integer BEAT_QUEUE_DEPTH = 8;
+  localparam integer BEAT_QUEUE_CNT_W = 4;
+  localparam [BEAT_QUEUE_CNT_W-1:0] BEAT_QUEUE_FULL = BEAT_QUEUE_DEPTH[BEAT_QUEUE_CNT_W-1:0];
+  localparam [BEAT_QUEUE_CNT_W-1:0] BEAT_QUEUE_START_MAX = BEAT_QUEUE_FULL - 4'd2;
 
   // Frames started by the reader and not yet sent
-  localparam integer FQ_DEPTH = 4;
-  localparam integer FQ_IDX_W = 2;
-  localparam [FQ_IDX_W:0] FQ_FULL = FQ_DEPTH[FQ_IDX_W:0];
+  localparam integer FRAME_QUEUE_DEPTH = 4;
+  localparam integer FRAME_QUEUE_IDX_W = 2;
+  localparam [FRAME_QUEUE_IDX_W:0] FRAME_QUEUE_FULL = FRAME_QUEUE_DEPTH[FRAME_QUEUE_IDX_W:0];
 
   // Frame queue entry, with the output counts both plain and stripped
-  localparam integer FI_STRIPPABLE = 0;
-  localparam integer FI_VLAN = 1;
-  localparam integer FI_SINGLE = 2;
-  localparam integer FI_SINGLE_STRIP = 3;
-  localparam integer FI_BEATS_LSB = 4;
-  localparam integer FI_OUTS_LSB = FI_BEATS_LSB + BEAT_CNT_W;
-  localparam integer FI_OUTS_STRIP_LSB = FI_OUTS_LSB + BEAT_CNT_W;
-  localparam integer FI_LEN_LSB = FI_OUTS_STRIP_LSB + BEAT_CNT_W;
-  localparam integer FI_TS_LSB = FI_LEN_LSB + FR_LEN_W;
-  localparam integer FI_W = FI_TS_LSB + FR_TS_W;
+  localparam integer ENTRY_STRIPPABLE = 0;
+  localparam integer ENTRY_VLAN = 1;
+  localparam integer ENTRY_SINGLE = 2;
+  localparam integer ENTRY_SINGLE_STRIP = 3;
+  localparam integer ENTRY_BEATS_LSB = 4;
+  localparam integer ENTRY_OUT_BEATS_LSB = ENTRY_BEATS_LSB + BEAT_CNT_W;
+  localparam integer ENTRY_OUT_BEATS_STRIP_LSB = ENTRY_OUT_BEATS_LSB + BEAT_CNT_W;
+  localparam integer ENTRY_LEN_LSB = ENTRY_OUT_BEATS_STRIP_LSB + BEAT_CNT_W;
+  localparam integer ENTRY_TS_LSB = ENTRY_LEN_LSB + FR_LEN_W;
+  localparam integer ENTRY_W = ENTRY_TS_LSB + FR_TS_W;
 
   // Order queue
   reg [FR_ORDER_DEPTH-1:0] el_order_q;
@@ -117,19 +117,19 @@ module mms_frer_elim (
   reg el_port_q;
   reg [FR_RX_ROW_W-1:0] el_row_q;
   reg [FR_RX_ROW_W-1:0] el_rows_q;
-  reg el_last_hi_q;
+  reg el_last_high_q;
 
   // Row read in flight
-  reg el_rf_valid_q;
-  reg el_rf_port_q;
-  reg el_rf_lo_q;
-  reg el_rf_hi_q;
+  reg el_land_valid_q;
+  reg el_land_port_q;
+  reg el_land_low_q;
+  reg el_land_high_q;
 
   // Beat queue and frame queue
-  reg [FR_DATA_W-1:0] el_bq_q[0:BQ_DEPTH-1];
-  reg [BQ_CNT_W-1:0] el_bq_count_q;
-  reg [FI_W-1:0] el_fq_q[0:FQ_DEPTH-1];
-  reg [FQ_IDX_W:0] el_fq_count_q;
+  reg [FR_DATA_W-1:0] el_beat_queue_q[0:BEAT_QUEUE_DEPTH-1];
+  reg [BEAT_QUEUE_CNT_W-1:0] el_beat_queue_count_q;
+  reg [ENTRY_W-1:0] el_frame_queue_q[0:FRAME_QUEUE_DEPTH-1];
+  reg [FRAME_QUEUE_IDX_W:0] el_frame_queue_count_q;
 
   // Output stage
   reg [BEAT_CNT_W-1:0] el_out_beat_q;
@@ -156,72 +156,72 @@ module mms_frer_elim (
   // idle egress starts the read in the decision's own cycle.
   wire [FR_ORDER_IDX_W:0] order_count = el_order_wr_q - el_order_rd_q;
   wire [FR_ORDER_IDX_W:0] order_rd_next = el_order_rd_q + ORDER_ONE;
-  wire order_push = dec_valid && dec_pass;
+  wire order_push = decision_valid && decision_pass;
   wire order_any = el_order_any_q || order_push;
-  wire order_port = el_order_any_q ? el_order_head_q : dec_port;
+  wire order_port = el_order_any_q ? el_order_head_q : decision_port;
 
   // Head of the port at the front
-  wire hd_matched = order_port ? b_hd_matched : a_hd_matched;
-  wire hd_tagged = order_port ? b_hd_tagged : a_hd_tagged;
-  wire hd_vlan = order_port ? b_hd_vlan : a_hd_vlan;
-  wire [FR_RX_BEAT_W-1:0] hd_start = order_port ? b_hd_start : a_hd_start;
-  wire [FR_LEN_W-1:0] hd_len = order_port ? b_hd_len : a_hd_len;
-  wire [FR_TS_W-1:0] hd_ts = order_port ? b_hd_ts : a_hd_ts;
+  wire head_matched = order_port ? b_head_matched : a_head_matched;
+  wire head_tagged = order_port ? b_head_tagged : a_head_tagged;
+  wire head_vlan = order_port ? b_head_vlan : a_head_vlan;
+  wire [FR_RX_BEAT_W-1:0] head_start = order_port ? b_head_start : a_head_start;
+  wire [FR_LEN_W-1:0] head_len = order_port ? b_head_len : a_head_len;
+  wire [FR_TS_W-1:0] head_ts = order_port ? b_head_ts : a_head_ts;
 
   // First row of the head frame. Rounded sums drop their low bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [FR_LEN_W-1:0] len_round = hd_len + 11'd3;
-  wire [BEAT_CNT_W-1:0] hd_beats = len_round[FR_LEN_W-1:2];
-  wire start_odd = hd_start[0];
-  wire first_lo = !start_odd;
-  wire first_hi = start_odd || (hd_len > LEN_ONE_BEAT);
-  wire [BEAT_CNT_W-1:0] beats_span = hd_beats + {{(BEAT_CNT_W - 1) {1'b0}}, start_odd};
+  wire [FR_LEN_W-1:0] len_round = head_len + 11'd3;
+  wire [BEAT_CNT_W-1:0] head_beats = len_round[FR_LEN_W-1:2];
+  wire start_odd = head_start[0];
+  wire first_low = !start_odd;
+  wire first_high = start_odd || (head_len > LEN_ONE_BEAT);
+  wire [BEAT_CNT_W-1:0] beats_span = head_beats + {{(BEAT_CNT_W - 1) {1'b0}}, start_odd};
   wire [BEAT_CNT_W-1:0] span_round = beats_span + BEAT_CNT_ONE;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [FR_RX_ROW_W-1:0] rows_after = {2'b00, span_round[BEAT_CNT_W-1:1]} - ROW_ONE;
-  wire end_hi = start_odd == hd_beats[0];
+  wire end_high = start_odd == head_beats[0];
 
   // Start conditions are formed per port and selected last, because the
   // pops feed the ports' head registers in the same cycle
-  wire a_ready = a_hd_valid && a_hd_decided && a_hd_pass;
-  wire b_ready = b_hd_valid && b_hd_decided && b_hd_pass;
-  wire a_single = a_hd_start[0] ? (a_hd_len <= LEN_ONE_BEAT) : (a_hd_len <= LEN_TWO_BEATS);
-  wire b_single = b_hd_start[0] ? (b_hd_len <= LEN_ONE_BEAT) : (b_hd_len <= LEN_TWO_BEATS);
+  wire a_ready = a_head_valid && a_head_decided && a_head_pass;
+  wire b_ready = b_head_valid && b_head_decided && b_head_pass;
+  wire a_single = a_head_start[0] ? (a_head_len <= LEN_ONE_BEAT) : (a_head_len <= LEN_TWO_BEATS);
+  wire b_single = b_head_start[0] ? (b_head_len <= LEN_ONE_BEAT) : (b_head_len <= LEN_TWO_BEATS);
   wire single_row = order_port ? b_single : a_single;
 
   // Read issue. The beat queue must hold the row in flight and this one, and
   // a first row is taken as two beats.
-  wire [1:0] rf_beats = el_rf_valid_q ? ({1'b0, el_rf_lo_q} + {1'b0, el_rf_hi_q}) : 2'd0;
-  wire cont_last = el_rows_q == ROW_ONE;
-  wire cont_hi = !cont_last || el_last_hi_q;
-  wire [1:0] cont_beats = {1'b0, cont_hi} + 2'd1;
-  wire [BQ_CNT_W-1:0] bq_pending = el_bq_count_q + {2'b00, rf_beats};
-  wire cont_room = (bq_pending + {2'b00, cont_beats}) <= BQ_FULL;
-  wire start_room = bq_pending <= BQ_START_MAX;
-  wire frame_room = el_fq_count_q != FQ_FULL;
+  wire [1:0] land_beats = el_land_valid_q ? ({1'b0, el_land_low_q} + {1'b0, el_land_high_q}) : 2'd0;
+  wire continue_last = el_rows_q == ROW_ONE;
+  wire continue_high = !continue_last || el_last_high_q;
+  wire [1:0] continue_beats = {1'b0, continue_high} + 2'd1;
+  wire [BEAT_QUEUE_CNT_W-1:0] beat_queue_pending = el_beat_queue_count_q + {2'b00, land_beats};
+  wire continue_room = (beat_queue_pending + {2'b00, continue_beats}) <= BEAT_QUEUE_FULL;
+  wire start_room = beat_queue_pending <= BEAT_QUEUE_START_MAX;
+  wire frame_room = el_frame_queue_count_q != FRAME_QUEUE_FULL;
   wire start_ok = !el_busy_q && order_any && start_room && frame_room;
   wire a_start = start_ok && !order_port && a_ready;
   wire b_start = start_ok && order_port && b_ready;
   wire rd_start = a_start || b_start;
-  wire rd_cont = el_busy_q && cont_room;
-  wire cont_done = rd_cont && cont_last;
-  wire rd_issue = rd_start || rd_cont;
+  wire rd_continue = el_busy_q && continue_room;
+  wire continue_done = rd_continue && continue_last;
+  wire rd_issue = rd_start || rd_continue;
   wire rd_port = el_busy_q ? el_port_q : order_port;
-  wire [FR_RX_ROW_W-1:0] rd_row = el_busy_q ? el_row_q : hd_start[FR_RX_BEAT_W-1:1];
-  wire a_done = (a_start && a_single) || (cont_done && !el_port_q);
-  wire b_done = (b_start && b_single) || (cont_done && el_port_q);
+  wire [FR_RX_ROW_W-1:0] rd_row = el_busy_q ? el_row_q : head_start[FR_RX_BEAT_W-1:1];
+  wire a_done = (a_start && a_single) || (continue_done && !el_port_q);
+  wire b_done = (b_start && b_single) || (continue_done && el_port_q);
   wire rd_done = a_done || b_done;
   wire [FR_ORDER_IDX_W:0] order_left = order_count - {{FR_ORDER_IDX_W{1'b0}}, rd_done};
   wire [FR_ORDER_IDX_W:0] order_next = order_left + {{FR_ORDER_IDX_W{1'b0}}, order_push};
 
   // Descriptor pops: the frame just read, and discarded heads at once
-  wire a_release = a_hd_valid && a_hd_decided && !a_hd_pass;
-  wire b_release = b_hd_valid && b_hd_decided && !b_hd_pass;
+  wire a_release = a_head_valid && a_head_decided && !a_head_pass;
+  wire b_release = b_head_valid && b_head_decided && !b_head_pass;
 
-  assign a_hd_pop  = a_release || a_done;
-  assign b_hd_pop  = b_release || b_done;
-  assign a_rd_en   = rd_issue && !rd_port;
-  assign b_rd_en   = rd_issue && rd_port;
+  assign a_head_pop = a_release || a_done;
+  assign b_head_pop = b_release || b_done;
+  assign a_rd_en = rd_issue && !rd_port;
+  assign b_rd_en = rd_issue && rd_port;
   assign a_rd_addr = rd_row;
   assign b_rd_addr = rd_row;
 
@@ -234,7 +234,7 @@ module mms_frer_elim (
       el_order_head_q <= 1'b0;
     end else begin
       if (order_push) begin
-        el_order_q[el_order_wr_q[FR_ORDER_IDX_W-1:0]] <= dec_port;
+        el_order_q[el_order_wr_q[FR_ORDER_IDX_W-1:0]] <= decision_port;
         el_order_wr_q <= el_order_wr_q + ORDER_ONE;
       end
 
@@ -245,7 +245,7 @@ module mms_frer_elim (
       el_order_any_q <= order_next != {(FR_ORDER_IDX_W + 1) {1'b0}};
 
       if (order_left == {(FR_ORDER_IDX_W + 1) {1'b0}}) begin
-        el_order_head_q <= dec_port;
+        el_order_head_q <= decision_port;
       end else if (rd_done) begin
         el_order_head_q <= el_order_q[order_rd_next[FR_ORDER_IDX_W-1:0]];
       end
@@ -254,32 +254,32 @@ module mms_frer_elim (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      el_busy_q     <= 1'b0;
-      el_port_q     <= 1'b0;
-      el_row_q      <= {FR_RX_ROW_W{1'b0}};
-      el_rows_q     <= {FR_RX_ROW_W{1'b0}};
-      el_last_hi_q  <= 1'b0;
-      el_rf_valid_q <= 1'b0;
-      el_rf_port_q  <= 1'b0;
-      el_rf_lo_q    <= 1'b0;
-      el_rf_hi_q    <= 1'b0;
+      el_busy_q       <= 1'b0;
+      el_port_q       <= 1'b0;
+      el_row_q        <= {FR_RX_ROW_W{1'b0}};
+      el_rows_q       <= {FR_RX_ROW_W{1'b0}};
+      el_last_high_q  <= 1'b0;
+      el_land_valid_q <= 1'b0;
+      el_land_port_q  <= 1'b0;
+      el_land_low_q   <= 1'b0;
+      el_land_high_q  <= 1'b0;
     end else begin
       if (rd_start && !single_row) begin
-        el_busy_q    <= 1'b1;
-        el_port_q    <= order_port;
-        el_row_q     <= hd_start[FR_RX_BEAT_W-1:1] + ROW_ONE;
-        el_rows_q    <= rows_after;
-        el_last_hi_q <= end_hi;
-      end else if (rd_cont) begin
-        el_busy_q <= !cont_last;
+        el_busy_q      <= 1'b1;
+        el_port_q      <= order_port;
+        el_row_q       <= head_start[FR_RX_BEAT_W-1:1] + ROW_ONE;
+        el_rows_q      <= rows_after;
+        el_last_high_q <= end_high;
+      end else if (rd_continue) begin
+        el_busy_q <= !continue_last;
         el_row_q  <= el_row_q + ROW_ONE;
         el_rows_q <= el_rows_q - ROW_ONE;
       end
 
-      el_rf_valid_q <= rd_issue;
-      el_rf_port_q  <= rd_port;
-      el_rf_lo_q    <= el_busy_q || first_lo;
-      el_rf_hi_q    <= el_busy_q ? cont_hi : first_hi;
+      el_land_valid_q <= rd_issue;
+      el_land_port_q  <= rd_port;
+      el_land_low_q   <= el_busy_q || first_low;
+      el_land_high_q  <= el_busy_q ? continue_high : first_high;
     end
   end
 
@@ -287,31 +287,32 @@ module mms_frer_elim (
   // from flops. CTRL.STRIP is applied only when the frame's first beat
   // enters the output stage, so the entry carries both variants.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [FR_LEN_W-1:0] plain_round = hd_len + PLAIN_ROUND;
-  wire [FR_LEN_W-1:0] strip_round = hd_len + STRIP_ROUND;
+  wire [FR_LEN_W-1:0] plain_round = head_len + PLAIN_ROUND;
+  wire [FR_LEN_W-1:0] strip_round = head_len + STRIP_ROUND;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [FI_W-1:0] fq_entry;
+  wire [ ENTRY_W-1:0] frame_queue_entry;
 
-  assign fq_entry[FI_STRIPPABLE] = hd_tagged && hd_matched;
-  assign fq_entry[FI_VLAN] = hd_vlan;
-  assign fq_entry[FI_SINGLE] = hd_len <= LEN_ONE_BEAT;
-  assign fq_entry[FI_SINGLE_STRIP] = hd_len <= STRIP_ONE_BEAT;
-  assign fq_entry[FI_BEATS_LSB+:BEAT_CNT_W] = hd_beats;
-  assign fq_entry[FI_OUTS_LSB+:BEAT_CNT_W] = plain_round[FR_LEN_W-1:2];
-  assign fq_entry[FI_OUTS_STRIP_LSB+:BEAT_CNT_W] = strip_round[FR_LEN_W-1:2];
-  assign fq_entry[FI_LEN_LSB+:FR_LEN_W] = hd_len;
-  assign fq_entry[FI_TS_LSB+:FR_TS_W] = hd_ts;
+  assign frame_queue_entry[ENTRY_STRIPPABLE] = head_tagged && head_matched;
+  assign frame_queue_entry[ENTRY_VLAN] = head_vlan;
+  assign frame_queue_entry[ENTRY_SINGLE] = head_len <= LEN_ONE_BEAT;
+  assign frame_queue_entry[ENTRY_SINGLE_STRIP] = head_len <= STRIP_ONE_BEAT;
+  assign frame_queue_entry[ENTRY_BEATS_LSB+:BEAT_CNT_W] = head_beats;
+  assign frame_queue_entry[ENTRY_OUT_BEATS_LSB+:BEAT_CNT_W] = plain_round[FR_LEN_W-1:2];
+  assign frame_queue_entry[ENTRY_OUT_BEATS_STRIP_LSB+:BEAT_CNT_W] = strip_round[FR_LEN_W-1:2];
+  assign frame_queue_entry[ENTRY_LEN_LSB+:FR_LEN_W] = head_len;
+  assign frame_queue_entry[ENTRY_TS_LSB+:FR_TS_W] = head_ts;
 
-  wire fq_pop;
-  wire [FQ_IDX_W:0] fq_kept = el_fq_count_q - {{FQ_IDX_W{1'b0}}, fq_pop};
+  wire frame_queue_pop;
+  wire [FRAME_QUEUE_IDX_W:0] frame_queue_kept = el_frame_queue_count_q -
+      {{FRAME_QUEUE_IDX_W{1'b0}}, frame_queue_pop};
   integer entry;
 
   always @(posedge clk) begin
-    for (entry = 0; entry < FQ_DEPTH; entry = entry + 1) begin
-      if (rd_start && (entry == {{(32 - FQ_IDX_W - 1) {1'b0}}, fq_kept})) begin
-        el_fq_q[entry] <= fq_entry;
-      end else if (fq_pop && (entry + 1 < FQ_DEPTH)) begin
-        el_fq_q[entry] <= el_fq_q[entry+1];
+    for (entry = 0; entry < FRAME_QUEUE_DEPTH; entry = entry + 1) begin
+      if (rd_start && (entry == {{(32 - FRAME_QUEUE_IDX_W - 1) {1'b0}}, frame_queue_kept})) begin
+        el_frame_queue_q[entry] <= frame_queue_entry;
+      end else if (frame_queue_pop && (entry + 1 < FRAME_QUEUE_DEPTH)) begin
+        el_frame_queue_q[entry] <= el_frame_queue_q[entry+1];
       end
     end
   end
@@ -320,45 +321,50 @@ module mms_frer_elim (
   // later beat from two queue entries, two octets of each. Beats left in
   // and out are counted down so that no compare with the head sits in the
   // path to the beat queue.
-  wire [FI_W-1:0] fq_head = el_fq_q[0];
-  wire fi_strip = el_out_first_q ? (cfg_strip && fq_head[FI_STRIPPABLE]) : el_strip_q;
-  wire fi_vlan = fq_head[FI_VLAN];
-  wire fi_single = fi_strip ? fq_head[FI_SINGLE_STRIP] : fq_head[FI_SINGLE];
-  wire [BEAT_CNT_W-1:0] fi_beats = fq_head[FI_BEATS_LSB+:BEAT_CNT_W];
-  wire [BEAT_CNT_W-1:0] fi_outs = fi_strip ? fq_head[FI_OUTS_STRIP_LSB+:BEAT_CNT_W] :
-      fq_head[FI_OUTS_LSB+:BEAT_CNT_W];
-  wire [FR_LEN_W-1:0] fi_len = fq_head[FI_LEN_LSB+:FR_LEN_W] -
-      (fi_strip ? STRIP_LEN : {FR_LEN_W{1'b0}});
-  wire [FR_TS_W-1:0] fi_ts = fq_head[FI_TS_LSB+:FR_TS_W];
+  wire [ENTRY_W-1:0] frame_queue_head = el_frame_queue_q[0];
+  wire frame_strip = el_out_first_q ? (cfg_strip && frame_queue_head[ENTRY_STRIPPABLE]) :
+      el_strip_q;
+  wire frame_vlan = frame_queue_head[ENTRY_VLAN];
+  wire frame_single = frame_strip ? frame_queue_head[ENTRY_SINGLE_STRIP] :
+      frame_queue_head[ENTRY_SINGLE];
+  wire [BEAT_CNT_W-1:0] frame_beats = frame_queue_head[ENTRY_BEATS_LSB+:BEAT_CNT_W];
+  wire [BEAT_CNT_W-1:0] frame_out_beats =
+      frame_strip ? frame_queue_head[ENTRY_OUT_BEATS_STRIP_LSB+:BEAT_CNT_W] :
+      frame_queue_head[ENTRY_OUT_BEATS_LSB+:BEAT_CNT_W];
+  wire [FR_LEN_W-1:0] frame_len = frame_queue_head[ENTRY_LEN_LSB+:FR_LEN_W] -
+      (frame_strip ? STRIP_LEN : {FR_LEN_W{1'b0}});
+  wire [FR_TS_W-1:0] frame_ts = frame_queue_head[ENTRY_TS_LSB+:FR_TS_W];
 
-  wire fq_any = el_fq_count_q != {(FQ_IDX_W + 1) {1'b0}};
-  wire [BEAT_CNT_W-1:0] tag_beat = fi_vlan ? TAG_BEAT_VLAN : TAG_BEAT;
+  wire frame_queue_any = el_frame_queue_count_q != {(FRAME_QUEUE_IDX_W + 1) {1'b0}};
+  wire [BEAT_CNT_W-1:0] tag_beat = frame_vlan ? TAG_BEAT_VLAN : TAG_BEAT;
 
   // Row read last cycle, landing now
-  wire [FR_ROW_W-1:0] row_data = el_rf_port_q ? b_rd_data : a_rd_data;
-  wire [FR_DATA_W-1:0] land_first = el_rf_lo_q ? row_data[FR_DATA_W-1:0] :
+  wire [FR_ROW_W-1:0] row_data = el_land_port_q ? b_rd_data : a_rd_data;
+  wire [FR_DATA_W-1:0] land_first = el_land_low_q ? row_data[FR_DATA_W-1:0] :
       row_data[FR_ROW_W-1:FR_DATA_W];
   wire [FR_DATA_W-1:0] land_second = row_data[FR_ROW_W-1:FR_DATA_W];
 
   wire out_first = el_out_first_q;
-  wire out_is_last = out_first ? fi_single : el_out_last_q;
+  wire out_is_last = out_first ? frame_single : el_out_last_q;
   wire out_at_tag = el_at_tag_q;
   wire out_after_tag = el_after_tag_q;
-  wire [BEAT_CNT_W-1:0] beats_left = out_first ? fi_beats : el_in_left_q;
-  wire [BEAT_CNT_W-1:0] outs_left = out_first ? fi_outs : el_out_left_q;
+  wire [BEAT_CNT_W-1:0] beats_left = out_first ? frame_beats : el_in_left_q;
+  wire [BEAT_CNT_W-1:0] out_beats_left = out_first ? frame_out_beats : el_out_left_q;
   reg [1:0] out_pop;
   reg [1:0] out_need;
 
   // The output stage sees the beat queue followed by the row landing now,
   // so a frame that starts on an idle egress leaves a cycle earlier
-  wire bq_one = el_bq_count_q == 4'd1;
-  wire bq_two = el_bq_count_q == 4'd2;
-  wire bq_empty = el_bq_count_q == {BQ_CNT_W{1'b0}};
-  wire bq_has_two = !bq_empty && !bq_one;
-  wire bq_has_three = bq_has_two && !bq_two;
-  wire [FR_DATA_W-1:0] view0 = bq_empty ? land_first : el_bq_q[0];
-  wire [FR_DATA_W-1:0] view1 = bq_has_two ? el_bq_q[1] : bq_one ? land_first : land_second;
-  wire [15:0] view2_low = bq_has_three ? el_bq_q[2][15:0] : bq_two ? land_first[15:0] :
+  wire beat_queue_one = el_beat_queue_count_q == 4'd1;
+  wire beat_queue_two = el_beat_queue_count_q == 4'd2;
+  wire beat_queue_empty = el_beat_queue_count_q == {BEAT_QUEUE_CNT_W{1'b0}};
+  wire beat_queue_has_two = !beat_queue_empty && !beat_queue_one;
+  wire beat_queue_has_three = beat_queue_has_two && !beat_queue_two;
+  wire [FR_DATA_W-1:0] view0 = beat_queue_empty ? land_first : el_beat_queue_q[0];
+  wire [FR_DATA_W-1:0] view1 = beat_queue_has_two ? el_beat_queue_q[1] :
+      beat_queue_one ? land_first : land_second;
+  wire [15:0] view2_low = beat_queue_has_three ? el_beat_queue_q[2][15:0] :
+      beat_queue_two ? land_first[15:0] :
       land_second[15:0];
   reg [FR_DATA_W-1:0] out_data;
   reg [FR_KEEP_W-1:0] out_keep;
@@ -392,7 +398,7 @@ module mms_frer_elim (
     if (!out_is_last) begin
       out_keep = KEEP_ALL;
     end else begin
-      case (fi_len[1:0])
+      case (frame_len[1:0])
         2'd1: out_keep = 4'b0001;
         2'd2: out_keep = 4'b0011;
         2'd3: out_keep = 4'b0111;
@@ -411,15 +417,15 @@ module mms_frer_elim (
   // m_rcv_tready only steers the output and skid registers, so the beat
   // queue's wide shift logic is timed from flops alone
   wire out_free = !el_skid_valid_q;
-  wire out_load = out_free && fq_any && (bq_pending >= {2'b00, out_need});
+  wire out_load = out_free && frame_queue_any && (beat_queue_pending >= {2'b00, out_need});
   wire [FR_TUSER_LEN_W-1:0] out_user_len = out_first ?
-      {{(FR_TUSER_LEN_W - FR_LEN_W) {1'b0}}, fi_len} : {FR_TUSER_LEN_W{1'b0}};
+      {{(FR_TUSER_LEN_W - FR_LEN_W) {1'b0}}, frame_len} : {FR_TUSER_LEN_W{1'b0}};
 
-  assign fq_pop = out_load && out_is_last;
+  assign frame_queue_pop = out_load && out_is_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      el_fq_count_q <= {(FQ_IDX_W + 1) {1'b0}};
+      el_frame_queue_count_q <= {(FRAME_QUEUE_IDX_W + 1) {1'b0}};
       el_out_beat_q <= {BEAT_CNT_W{1'b0}};
       el_in_left_q <= {BEAT_CNT_W{1'b0}};
       el_out_left_q <= {BEAT_CNT_W{1'b0}};
@@ -429,25 +435,25 @@ module mms_frer_elim (
       el_at_tag_q <= 1'b0;
       el_after_tag_q <= 1'b0;
     end else begin
-      el_fq_count_q <= fq_kept + {{FQ_IDX_W{1'b0}}, rd_start};
+      el_frame_queue_count_q <= frame_queue_kept + {{FRAME_QUEUE_IDX_W{1'b0}}, rd_start};
 
       // Position of the next beat, decided one beat ahead
       if (out_load) begin
         el_out_beat_q <= out_is_last ? {BEAT_CNT_W{1'b0}} : el_out_beat_q + BEAT_CNT_ONE;
         el_in_left_q <= beats_left - {{(BEAT_CNT_W - 2) {1'b0}}, out_pop};
-        el_out_left_q <= outs_left - BEAT_CNT_ONE;
+        el_out_left_q <= out_beats_left - BEAT_CNT_ONE;
         el_out_first_q <= out_is_last;
-        el_out_last_q <= outs_left == OUTS_TWO;
-        el_strip_q <= fi_strip;
-        el_at_tag_q <= !out_is_last && fi_strip && (el_out_beat_q == tag_beat - BEAT_CNT_ONE);
-        el_after_tag_q <= !out_is_last && fi_strip && (el_out_beat_q >= tag_beat);
+        el_out_last_q <= out_beats_left == OUT_BEATS_TWO;
+        el_strip_q <= frame_strip;
+        el_at_tag_q <= !out_is_last && frame_strip && (el_out_beat_q == tag_beat - BEAT_CNT_ONE);
+        el_after_tag_q <= !out_is_last && frame_strip && (el_out_beat_q >= tag_beat);
       end
     end
   end
 
   // Output register and skid register
   wire out_taken = !el_valid_s3 || m_rcv_tready;
-  wire [FR_HOST_TUSER_W-1:0] out_user = {fi_ts, 2'b00, out_user_len};
+  wire [FR_HOST_TUSER_W-1:0] out_user = {frame_ts, 2'b00, out_user_len};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -494,42 +500,42 @@ module mms_frer_elim (
   // the beats of the row read last cycle join behind what is left. Beats
   // the output stage took beyond the queue come off the landing row.
   wire [1:0] out_taken_beats = out_load ? out_pop : 2'd0;
-  wire pop_short = el_bq_count_q < {2'b00, out_taken_beats};
-  wire [1:0] bq_taken = pop_short ? el_bq_count_q[1:0] : out_taken_beats;
-  wire land_taken = pop_short && (out_taken_beats - el_bq_count_q[1:0] == 2'd1);
-  wire [BQ_CNT_W-1:0] bq_kept = el_bq_count_q - {2'b00, bq_taken};
-  wire [31:0] taken_count = {30'd0, bq_taken};
-  wire [31:0] kept_count = {28'd0, bq_kept};
-  reg [FR_DATA_W-1:0] bq_next[0:BQ_DEPTH-1];
+  wire pop_short = el_beat_queue_count_q < {2'b00, out_taken_beats};
+  wire [1:0] beat_queue_taken = pop_short ? el_beat_queue_count_q[1:0] : out_taken_beats;
+  wire land_taken = pop_short && (out_taken_beats - el_beat_queue_count_q[1:0] == 2'd1);
+  wire [BEAT_QUEUE_CNT_W-1:0] beat_queue_kept = el_beat_queue_count_q - {2'b00, beat_queue_taken};
+  wire [31:0] taken_count = {30'd0, beat_queue_taken};
+  wire [31:0] kept_count = {28'd0, beat_queue_kept};
+  reg [FR_DATA_W-1:0] beat_queue_next[0:BEAT_QUEUE_DEPTH-1];
   integer slot;
 
   always @(*) begin
-    for (slot = 0; slot < BQ_DEPTH; slot = slot + 1) begin
-      if (slot + taken_count < BQ_DEPTH) begin
-        bq_next[slot] = el_bq_q[slot+taken_count];
+    for (slot = 0; slot < BEAT_QUEUE_DEPTH; slot = slot + 1) begin
+      if (slot + taken_count < BEAT_QUEUE_DEPTH) begin
+        beat_queue_next[slot] = el_beat_queue_q[slot+taken_count];
       end else begin
-        bq_next[slot] = el_bq_q[slot];
+        beat_queue_next[slot] = el_beat_queue_q[slot];
       end
 
       if (slot == kept_count) begin
-        bq_next[slot] = land_taken ? land_second : land_first;
+        beat_queue_next[slot] = land_taken ? land_second : land_first;
       end else if (slot == kept_count + 1) begin
-        bq_next[slot] = land_second;
+        beat_queue_next[slot] = land_second;
       end
     end
   end
 
   always @(posedge clk) begin
-    for (slot = 0; slot < BQ_DEPTH; slot = slot + 1) begin
-      el_bq_q[slot] <= bq_next[slot];
+    for (slot = 0; slot < BEAT_QUEUE_DEPTH; slot = slot + 1) begin
+      el_beat_queue_q[slot] <= beat_queue_next[slot];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      el_bq_count_q <= {BQ_CNT_W{1'b0}};
+      el_beat_queue_count_q <= {BEAT_QUEUE_CNT_W{1'b0}};
     end else begin
-      el_bq_count_q <= bq_pending - {2'b00, out_taken_beats};
+      el_beat_queue_count_q <= beat_queue_pending - {2'b00, out_taken_beats};
     end
   end
 

@@ -21,15 +21,15 @@ module mms_frer_gen (
     input  wire         cfg_gen_en,
     input  wire [  1:0] cfg_default_ports,
     // generation table lookup
-    output wire         lk_valid,
-    output wire [ 60:0] lk_key,
-    input  wire         lk_hit,
-    input  wire [  3:0] lk_stream,
-    input  wire [  1:0] lk_epoch,
-    input  wire [  1:0] lk_mask,
+    output wire         lookup_valid,
+    output wire [ 60:0] lookup_key,
+    input  wire         lookup_hit,
+    input  wire [  3:0] lookup_stream,
+    input  wire [  1:0] lookup_epoch,
+    input  wire [  1:0] lookup_mask,
     input  wire [ 31:0] gen_epochs,
-    input  wire         inst_valid,
-    input  wire [  3:0] inst_stream,
+    input  wire         install_valid,
+    input  wire [  3:0] install_stream,
     output wire [255:0] gen_seq,
     // counter strobes
     output wire         cnt_frame,
@@ -65,8 +65,8 @@ module mms_frer_gen (
     if ((FR_DATA_W != 32) || (FR_KEEP_W != 4) || (FR_TX_TUSER_W != 16) || (FR_MASK_W != 2) ||
         (FR_KEY_W != 61) || (FR_STREAM_W != 4) || (FR_EPOCH_W != 2) ||
         (FR_STREAMS * FR_EPOCH_W != 32) || (FR_STREAMS * FR_SEQ_W != 256) ||
-        (FR_DESC_PTR_W != 6) || (FR_DESC_IDX_W != 5) || (FR_GD_W != 41) || (FR_GEN_ROW_W != 9) ||
-        (FR_ROW_W != 64)) begin : g_width_check
+        (FR_DESC_PTR_W != 6) || (FR_DESC_IDX_W != 5) || (FR_GEN_DESC_W != 41) ||
+        (FR_GEN_ROW_W != 9) || (FR_ROW_W != 64)) begin : g_width_check
       $error("mms_frer_gen: port widths differ from mms_frer_defs.vh");
     end
   endgenerate
@@ -101,41 +101,41 @@ module mms_frer_gen (
   reg [FR_DATA_W-1:0] gen_wr_data_q;
 
   // Lookup
-  reg gen_lk_valid_q;
-  reg [FR_KEY_W-1:0] gen_lk_key_q;
-  reg gen_lk_wait_q;
-  reg gen_lk_hit_q;
-  reg [FR_STREAM_W-1:0] gen_lk_stream_q;
-  reg [FR_EPOCH_W-1:0] gen_lk_epoch_q;
-  reg [FR_MASK_W-1:0] gen_lk_mask_q;
+  reg gen_lookup_valid_q;
+  reg [FR_KEY_W-1:0] gen_lookup_key_q;
+  reg gen_lookup_wait_q;
+  reg gen_lookup_hit_q;
+  reg [FR_STREAM_W-1:0] gen_lookup_stream_q;
+  reg [FR_EPOCH_W-1:0] gen_lookup_epoch_q;
+  reg [FR_MASK_W-1:0] gen_lookup_mask_q;
 
   // Commit pipeline, one entry per closed frame
-  reg gen_cm1_valid_q;
-  reg gen_cm1_kept_q;
-  reg gen_cm1_off_q;
-  reg gen_cm1_abort_q;
-  reg gen_cm1_keyed_q;
-  reg gen_cm1_vlan_q;
-  reg [FR_LEN_W-1:0] gen_cm1_len_q;
-  reg [FR_GEN_BEAT_W-1:0] gen_cm1_start_q;
-  reg gen_cm2_valid_q;
-  reg gen_cm2_kept_q;
-  reg gen_cm2_off_q;
-  reg gen_cm2_abort_q;
-  reg gen_cm2_keyed_q;
-  reg gen_cm2_vlan_q;
-  reg [FR_LEN_W-1:0] gen_cm2_len_q;
-  reg [FR_GEN_BEAT_W-1:0] gen_cm2_start_q;
+  reg gen_commit_valid_s1;
+  reg gen_commit_kept_s1;
+  reg gen_commit_off_s1;
+  reg gen_commit_abort_s1;
+  reg gen_commit_keyed_s1;
+  reg gen_commit_vlan_s1;
+  reg [FR_LEN_W-1:0] gen_commit_len_s1;
+  reg [FR_GEN_BEAT_W-1:0] gen_commit_start_s1;
+  reg gen_commit_valid_s2;
+  reg gen_commit_kept_s2;
+  reg gen_commit_off_s2;
+  reg gen_commit_abort_s2;
+  reg gen_commit_keyed_s2;
+  reg gen_commit_vlan_s2;
+  reg [FR_LEN_W-1:0] gen_commit_len_s2;
+  reg [FR_GEN_BEAT_W-1:0] gen_commit_start_s2;
 
   // Descriptor queue and space
-  reg [FR_DESC_PTR_W-1:0] gen_resv_q;
+  reg [FR_DESC_PTR_W-1:0] gen_reserve_q;
   reg [FR_DESC_PTR_W-1:0] gen_tail_q;
   reg [FR_DESC_PTR_W-1:0] gen_head_q;
-  reg [FR_GEN_PTR_W-1:0] gen_rel_ptr_q;
+  reg [FR_GEN_PTR_W-1:0] gen_release_ptr_q;
 
   // Sequence increment and counter strobes
-  reg gen_num_valid_q;
-  reg [FR_STREAM_W-1:0] gen_num_stream_q;
+  reg gen_number_valid_q;
+  reg [FR_STREAM_W-1:0] gen_number_stream_q;
   reg gen_cnt_frame_q;
   reg gen_cnt_abort_q;
   reg gen_cnt_len_err_q;
@@ -180,10 +180,11 @@ module mms_frer_gen (
   // Such a frame has hundreds of beats, so its lookup answer is always in
   // the capture registers by its last beat. An install of its entry at the
   // edge of that beat already makes it unmatched, as the commit will see it.
-  wire [FR_EPOCH_W-1:0] cap_epoch_now = gen_epochs[gen_lk_stream_q*FR_EPOCH_W+:FR_EPOCH_W];
-  wire cap_install = inst_valid && (inst_stream == gen_lk_stream_q);
-  wire cap_matched = gen_lk_hit_q && (gen_lk_epoch_q == cap_epoch_now) && !cap_install;
-  wire beat_tag_big = (beat_len > {3'b000, FR_GEN_TAGGED_MAX}) && cap_matched;
+  wire [FR_EPOCH_W-1:0] capture_epoch_now = gen_epochs[gen_lookup_stream_q*FR_EPOCH_W+:FR_EPOCH_W];
+  wire capture_install = install_valid && (install_stream == gen_lookup_stream_q);
+  wire capture_matched = gen_lookup_hit_q && (gen_lookup_epoch_q == capture_epoch_now) &&
+      !capture_install;
+  wire beat_tag_big = (beat_len > {3'b000, FR_GEN_TAGGED_MAX}) && capture_matched;
 
   // Frame outcome at its last beat
   wire frame_err = (!beat_first && gen_len_err_q) || beat_err || beat_tag_big;
@@ -199,33 +200,34 @@ module mms_frer_gen (
   wire [FR_VID_W-1:0] key_vid = key_vlan ? {s_tdata[19:16], s_tdata[31:24]} : {FR_VID_W{1'b0}};
   wire key_beat = beat_take && (gen_beat_q == BEAT_KEY) && !beat_first;
   wire frame_vlan = key_beat ? key_vlan :
-      ((gen_beat_q == BEAT_PAST_KEY) && !beat_first && gen_lk_key_q[FR_KEY_VLAN]);
+      ((gen_beat_q == BEAT_PAST_KEY) && !beat_first && gen_lookup_key_q[FR_KEY_VLAN]);
 
   // Descriptor queue and space
   // Only the length of the head descriptor is needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [FR_GD_W-1:0] head_desc;
+  wire [FR_GEN_DESC_W-1:0] head_desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [FR_LEN_W-1:0] head_len = head_desc[FR_GD_LEN_LSB+:FR_LEN_W];
+  wire [FR_LEN_W-1:0] head_len = head_desc[FR_GEN_DESC_LEN_LSB+:FR_LEN_W];
   wire [FR_GEN_PTR_W-1:0] head_beats = {2'b00, head_len[FR_LEN_W-1:2]} +
       {{(FR_GEN_PTR_W - 1) {1'b0}}, head_len[1:0] != 2'b00};
   wire release_go = (a_desc_ptr != gen_head_q) && (b_desc_ptr != gen_head_q);
 
   wire [FR_GEN_PTR_W-1:0] wr_ptr_next = frame_rewind ? frame_start :
       (frame_store ? gen_wr_ptr_q + PTR_ONE : gen_wr_ptr_q);
-  wire [FR_GEN_PTR_W-1:0] rel_ptr_next = release_go ? gen_rel_ptr_q + head_beats : gen_rel_ptr_q;
-  wire [FR_DESC_PTR_W-1:0] resv_next = (frame_close && frame_kept) ? gen_resv_q + DESC_ONE :
-      gen_resv_q;
+  wire [FR_GEN_PTR_W-1:0] release_ptr_next = release_go ? gen_release_ptr_q + head_beats :
+      gen_release_ptr_q;
+  wire [FR_DESC_PTR_W-1:0] reserve_next = (frame_close && frame_kept) ? gen_reserve_q + DESC_ONE :
+      gen_reserve_q;
   wire [FR_DESC_PTR_W-1:0] head_next = release_go ? gen_head_q + DESC_ONE : gen_head_q;
 
   // The level after the edge is one of three, chosen by the beat's outcome,
   // which comes late from the host pins. The compares run beside the checks
   // so that only a select follows them.
-  wire [FR_GEN_PTR_W-1:0] level_stay = gen_wr_ptr_q - rel_ptr_next;
-  wire [FR_GEN_PTR_W-1:0] level_step = gen_wr_ptr_q + PTR_ONE - rel_ptr_next;
-  wire [FR_GEN_PTR_W-1:0] level_rewind = gen_start_q - rel_ptr_next;
-  wire [FR_DESC_PTR_W-1:0] used_stay = gen_resv_q - head_next;
-  wire [FR_DESC_PTR_W-1:0] used_step = gen_resv_q + DESC_ONE - head_next;
+  wire [FR_GEN_PTR_W-1:0] level_stay = gen_wr_ptr_q - release_ptr_next;
+  wire [FR_GEN_PTR_W-1:0] level_step = gen_wr_ptr_q + PTR_ONE - release_ptr_next;
+  wire [FR_GEN_PTR_W-1:0] level_rewind = gen_start_q - release_ptr_next;
+  wire [FR_DESC_PTR_W-1:0] used_stay = gen_reserve_q - head_next;
+  wire [FR_DESC_PTR_W-1:0] used_step = gen_reserve_q + DESC_ONE - head_next;
   wire full_stay = (level_stay == LEVEL_FULL) || (used_stay == DESC_FULL);
   wire full_step = (level_step == LEVEL_FULL) || (used_stay == DESC_FULL);
   wire full_rewind = (level_rewind == LEVEL_FULL) || (used_stay == DESC_FULL);
@@ -250,25 +252,25 @@ module mms_frer_gen (
   // Host side
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gen_tready_q  <= 1'b0;
-      gen_mid_q     <= 1'b0;
-      gen_off_q     <= 1'b0;
-      gen_drop_q    <= 1'b0;
-      gen_len_err_q <= 1'b0;
-      gen_len_q     <= {FR_TUSER_LEN_W{1'b0}};
-      gen_remain_q  <= {FR_TUSER_LEN_W{1'b0}};
-      gen_beat_q    <= {BEAT_IDX_W{1'b0}};
-      gen_wr_ptr_q  <= {FR_GEN_PTR_W{1'b0}};
-      gen_start_q   <= {FR_GEN_PTR_W{1'b0}};
-      gen_resv_q    <= {FR_DESC_PTR_W{1'b0}};
-      gen_head_q    <= {FR_DESC_PTR_W{1'b0}};
-      gen_rel_ptr_q <= {FR_GEN_PTR_W{1'b0}};
+      gen_tready_q      <= 1'b0;
+      gen_mid_q         <= 1'b0;
+      gen_off_q         <= 1'b0;
+      gen_drop_q        <= 1'b0;
+      gen_len_err_q     <= 1'b0;
+      gen_len_q         <= {FR_TUSER_LEN_W{1'b0}};
+      gen_remain_q      <= {FR_TUSER_LEN_W{1'b0}};
+      gen_beat_q        <= {BEAT_IDX_W{1'b0}};
+      gen_wr_ptr_q      <= {FR_GEN_PTR_W{1'b0}};
+      gen_start_q       <= {FR_GEN_PTR_W{1'b0}};
+      gen_reserve_q     <= {FR_DESC_PTR_W{1'b0}};
+      gen_head_q        <= {FR_DESC_PTR_W{1'b0}};
+      gen_release_ptr_q <= {FR_GEN_PTR_W{1'b0}};
     end else begin
       gen_tready_q  <= tready_next;
       gen_wr_ptr_q  <= wr_ptr_next;
-      gen_resv_q    <= resv_next;
+      gen_reserve_q    <= reserve_next;
       gen_head_q    <= head_next;
-      gen_rel_ptr_q <= rel_ptr_next;
+      gen_release_ptr_q <= release_ptr_next;
 
       if (beat_take) begin
         gen_mid_q     <= !s_tlast;
@@ -296,27 +298,27 @@ module mms_frer_gen (
       gen_da_q[15:0] <= {s_tdata[7:0], s_tdata[15:8]};
     end
     if (key_beat) begin
-      gen_lk_key_q <= {gen_da_q, key_vlan, key_vid};
+      gen_lookup_key_q <= {gen_da_q, key_vlan, key_vid};
     end
   end
 
   // Lookup request and the answer, one edge later
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gen_lk_valid_q  <= 1'b0;
-      gen_lk_wait_q   <= 1'b0;
-      gen_lk_hit_q    <= 1'b0;
-      gen_lk_stream_q <= {FR_STREAM_W{1'b0}};
-      gen_lk_epoch_q  <= {FR_EPOCH_W{1'b0}};
-      gen_lk_mask_q   <= {FR_MASK_W{1'b0}};
+      gen_lookup_valid_q  <= 1'b0;
+      gen_lookup_wait_q   <= 1'b0;
+      gen_lookup_hit_q    <= 1'b0;
+      gen_lookup_stream_q <= {FR_STREAM_W{1'b0}};
+      gen_lookup_epoch_q  <= {FR_EPOCH_W{1'b0}};
+      gen_lookup_mask_q   <= {FR_MASK_W{1'b0}};
     end else begin
-      gen_lk_valid_q <= key_beat && key_octets;
-      gen_lk_wait_q  <= gen_lk_valid_q;
-      if (gen_lk_wait_q) begin
-        gen_lk_hit_q    <= lk_hit;
-        gen_lk_stream_q <= lk_stream;
-        gen_lk_epoch_q  <= lk_epoch;
-        gen_lk_mask_q   <= lk_mask;
+      gen_lookup_valid_q <= key_beat && key_octets;
+      gen_lookup_wait_q  <= gen_lookup_valid_q;
+      if (gen_lookup_wait_q) begin
+        gen_lookup_hit_q    <= lookup_hit;
+        gen_lookup_stream_q <= lookup_stream;
+        gen_lookup_epoch_q  <= lookup_epoch;
+        gen_lookup_mask_q   <= lookup_mask;
       end
     end
   end
@@ -343,75 +345,77 @@ module mms_frer_gen (
   // cycle after its last beat, so the answer is there two edges after it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gen_cm1_valid_q <= 1'b0;
-      gen_cm1_kept_q  <= 1'b0;
-      gen_cm1_off_q   <= 1'b0;
-      gen_cm1_abort_q <= 1'b0;
-      gen_cm1_keyed_q <= 1'b0;
-      gen_cm1_vlan_q  <= 1'b0;
-      gen_cm1_len_q   <= {FR_LEN_W{1'b0}};
-      gen_cm1_start_q <= {FR_GEN_BEAT_W{1'b0}};
-      gen_cm2_valid_q <= 1'b0;
-      gen_cm2_kept_q  <= 1'b0;
-      gen_cm2_off_q   <= 1'b0;
-      gen_cm2_abort_q <= 1'b0;
-      gen_cm2_keyed_q <= 1'b0;
-      gen_cm2_vlan_q  <= 1'b0;
-      gen_cm2_len_q   <= {FR_LEN_W{1'b0}};
-      gen_cm2_start_q <= {FR_GEN_BEAT_W{1'b0}};
+      gen_commit_valid_s1 <= 1'b0;
+      gen_commit_kept_s1  <= 1'b0;
+      gen_commit_off_s1   <= 1'b0;
+      gen_commit_abort_s1 <= 1'b0;
+      gen_commit_keyed_s1 <= 1'b0;
+      gen_commit_vlan_s1  <= 1'b0;
+      gen_commit_len_s1   <= {FR_LEN_W{1'b0}};
+      gen_commit_start_s1 <= {FR_GEN_BEAT_W{1'b0}};
+      gen_commit_valid_s2 <= 1'b0;
+      gen_commit_kept_s2  <= 1'b0;
+      gen_commit_off_s2   <= 1'b0;
+      gen_commit_abort_s2 <= 1'b0;
+      gen_commit_keyed_s2 <= 1'b0;
+      gen_commit_vlan_s2  <= 1'b0;
+      gen_commit_len_s2   <= {FR_LEN_W{1'b0}};
+      gen_commit_start_s2 <= {FR_GEN_BEAT_W{1'b0}};
     end else begin
-      gen_cm1_valid_q <= frame_close;
+      gen_commit_valid_s1 <= frame_close;
       if (frame_close) begin
-        gen_cm1_kept_q <= frame_kept;
-        gen_cm1_off_q <= beat_off;
-        gen_cm1_abort_q <= beat_abort;
-        gen_cm1_keyed_q <= !beat_first && ((gen_beat_q == BEAT_PAST_KEY) ||
+        gen_commit_kept_s1 <= frame_kept;
+        gen_commit_off_s1 <= beat_off;
+        gen_commit_abort_s1 <= beat_abort;
+        gen_commit_keyed_s1 <= !beat_first && ((gen_beat_q == BEAT_PAST_KEY) ||
             ((gen_beat_q == BEAT_KEY) && key_octets));
-        gen_cm1_vlan_q <= frame_vlan;
-        gen_cm1_len_q <= beat_len[FR_LEN_W-1:0];
-        gen_cm1_start_q <= frame_start[FR_GEN_BEAT_W-1:0];
+        gen_commit_vlan_s1 <= frame_vlan;
+        gen_commit_len_s1 <= beat_len[FR_LEN_W-1:0];
+        gen_commit_start_s1 <= frame_start[FR_GEN_BEAT_W-1:0];
       end
-      gen_cm2_valid_q <= gen_cm1_valid_q;
-      gen_cm2_kept_q  <= gen_cm1_kept_q;
-      gen_cm2_off_q   <= gen_cm1_off_q;
-      gen_cm2_abort_q <= gen_cm1_abort_q;
-      gen_cm2_keyed_q <= gen_cm1_keyed_q;
-      gen_cm2_vlan_q  <= gen_cm1_vlan_q;
-      gen_cm2_len_q   <= gen_cm1_len_q;
-      gen_cm2_start_q <= gen_cm1_start_q;
+      gen_commit_valid_s2 <= gen_commit_valid_s1;
+      gen_commit_kept_s2  <= gen_commit_kept_s1;
+      gen_commit_off_s2   <= gen_commit_off_s1;
+      gen_commit_abort_s2 <= gen_commit_abort_s1;
+      gen_commit_keyed_s2 <= gen_commit_keyed_s1;
+      gen_commit_vlan_s2  <= gen_commit_vlan_s1;
+      gen_commit_len_s2   <= gen_commit_len_s1;
+      gen_commit_start_s2 <= gen_commit_start_s1;
     end
   end
 
   // Commit: matched only with the table's current epoch of the stream
-  wire cm_hit = gen_lk_wait_q ? lk_hit : gen_lk_hit_q;
-  wire [FR_STREAM_W-1:0] cm_stream = gen_lk_wait_q ? lk_stream : gen_lk_stream_q;
-  wire [FR_EPOCH_W-1:0] cm_epoch = gen_lk_wait_q ? lk_epoch : gen_lk_epoch_q;
-  wire [FR_MASK_W-1:0] cm_mask = gen_lk_wait_q ? lk_mask : gen_lk_mask_q;
-  wire [FR_EPOCH_W-1:0] cm_epoch_now = gen_epochs[cm_stream*FR_EPOCH_W+:FR_EPOCH_W];
-  wire cm_matched = gen_cm2_keyed_q && cm_hit && (cm_epoch == cm_epoch_now);
-  wire cm_commit = gen_cm2_valid_q && gen_cm2_kept_q;
-  wire cm_number = cm_commit && cm_matched;
-  wire [FR_SEQ_W-1:0] cm_seq = cm_matched ? gen_seq[cm_stream*FR_SEQ_W+:FR_SEQ_W] : {FR_SEQ_W{1'b0}};
+  wire commit_hit = gen_lookup_wait_q ? lookup_hit : gen_lookup_hit_q;
+  wire [FR_STREAM_W-1:0] commit_stream = gen_lookup_wait_q ? lookup_stream : gen_lookup_stream_q;
+  wire [FR_EPOCH_W-1:0] commit_epoch = gen_lookup_wait_q ? lookup_epoch : gen_lookup_epoch_q;
+  wire [FR_MASK_W-1:0] commit_mask = gen_lookup_wait_q ? lookup_mask : gen_lookup_mask_q;
+  wire [FR_EPOCH_W-1:0] commit_epoch_now = gen_epochs[commit_stream*FR_EPOCH_W+:FR_EPOCH_W];
+  wire commit_matched = gen_commit_keyed_s2 && commit_hit && (commit_epoch == commit_epoch_now);
+  wire commit_write = gen_commit_valid_s2 && gen_commit_kept_s2;
+  wire commit_number = commit_write && commit_matched;
+  wire [FR_SEQ_W-1:0] commit_seq = commit_matched ? gen_seq[commit_stream*FR_SEQ_W+:FR_SEQ_W] :
+      {FR_SEQ_W{1'b0}};
 
-  wire [FR_GD_W-1:0] cm_desc;
-  assign cm_desc[FR_GD_START_LSB+:FR_GEN_BEAT_W] = gen_cm2_start_q;
-  assign cm_desc[FR_GD_LEN_LSB+:FR_LEN_W] = gen_cm2_len_q;
-  assign cm_desc[FR_GD_SEQ_LSB+:FR_SEQ_W] = cm_seq;
-  assign cm_desc[FR_GD_TAG] = cm_matched;
-  assign cm_desc[FR_GD_VLAN] = gen_cm2_vlan_q;
-  assign cm_desc[FR_GD_MASK_LSB+:FR_MASK_W] = cm_matched ? cm_mask : cfg_default_ports;
+  wire [FR_GEN_DESC_W-1:0] commit_desc;
+  assign commit_desc[FR_GEN_DESC_START_LSB+:FR_GEN_BEAT_W] = gen_commit_start_s2;
+  assign commit_desc[FR_GEN_DESC_LEN_LSB+:FR_LEN_W] = gen_commit_len_s2;
+  assign commit_desc[FR_GEN_DESC_SEQ_LSB+:FR_SEQ_W] = commit_seq;
+  assign commit_desc[FR_GEN_DESC_TAG] = commit_matched;
+  assign commit_desc[FR_GEN_DESC_VLAN] = gen_commit_vlan_s2;
+  assign commit_desc[FR_GEN_DESC_MASK_LSB+:FR_MASK_W] = commit_matched ? commit_mask :
+      cfg_default_ports;
 
   mms_regfile #(
-      .WIDTH (FR_GD_W),
+      .WIDTH (FR_GEN_DESC_W),
       .DEPTH (FR_DESC_DEPTH),
       .ADDR_W(FR_DESC_IDX_W),
       .WRITES(1),
       .READS (3)
   ) u_desc (
       .clk    (clk),
-      .wr_en  (cm_commit),
+      .wr_en  (commit_write),
       .wr_addr(gen_tail_q[FR_DESC_IDX_W-1:0]),
-      .wr_data(cm_desc),
+      .wr_data(commit_desc),
       .rd_addr({b_desc_rd_idx, a_desc_rd_idx, gen_head_q[FR_DESC_IDX_W-1:0]}),
       .rd_data({b_desc_rd_data, a_desc_rd_data, head_desc})
   );
@@ -423,11 +427,11 @@ module mms_frer_gen (
   // looked up under the entry it replaces.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gen_num_valid_q  <= 1'b0;
-      gen_num_stream_q <= {FR_STREAM_W{1'b0}};
+      gen_number_valid_q  <= 1'b0;
+      gen_number_stream_q <= {FR_STREAM_W{1'b0}};
     end else begin
-      gen_num_valid_q  <= cm_number && !(inst_valid && (inst_stream == cm_stream));
-      gen_num_stream_q <= cm_stream;
+      gen_number_valid_q  <= commit_number && !(install_valid && (install_stream == commit_stream));
+      gen_number_stream_q <= commit_stream;
     end
   end
 
@@ -441,9 +445,9 @@ module mms_frer_gen (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           gen_seq_q <= {FR_SEQ_W{1'b0}};
-        end else if (inst_valid && (inst_stream == STREAM_ID)) begin
+        end else if (install_valid && (install_stream == STREAM_ID)) begin
           gen_seq_q <= {FR_SEQ_W{1'b0}};
-        end else if (gen_num_valid_q && (gen_num_stream_q == STREAM_ID)) begin
+        end else if (gen_number_valid_q && (gen_number_stream_q == STREAM_ID)) begin
           gen_seq_q <= gen_seq_q + 1'b1;
         end
       end
@@ -463,15 +467,16 @@ module mms_frer_gen (
       gen_cnt_stream_q    <= {FR_STREAM_W{1'b0}};
       gen_rd_slot_q       <= 1'b0;
     end else begin
-      if (cm_commit) begin
+      if (commit_write) begin
         gen_tail_q <= gen_tail_q + DESC_ONE;
       end
-      gen_cnt_frame_q <= gen_cm2_valid_q;
-      gen_cnt_abort_q <= gen_cm2_valid_q && !gen_cm2_off_q && gen_cm2_abort_q;
-      gen_cnt_len_err_q <= gen_cm2_valid_q && !gen_cm2_off_q && !gen_cm2_abort_q && !gen_cm2_kept_q;
-      gen_cnt_unmatched_q <= cm_commit && !cm_matched;
-      gen_cnt_sent_q <= cm_number;
-      gen_cnt_stream_q <= cm_stream;
+      gen_cnt_frame_q <= gen_commit_valid_s2;
+      gen_cnt_abort_q <= gen_commit_valid_s2 && !gen_commit_off_s2 && gen_commit_abort_s2;
+      gen_cnt_len_err_q <= gen_commit_valid_s2 && !gen_commit_off_s2 && !gen_commit_abort_s2 &&
+          !gen_commit_kept_s2;
+      gen_cnt_unmatched_q <= commit_write && !commit_matched;
+      gen_cnt_sent_q <= commit_number;
+      gen_cnt_stream_q <= commit_stream;
       gen_rd_slot_q <= !gen_rd_slot_q;
     end
   end
@@ -498,8 +503,8 @@ module mms_frer_gen (
   );
 
   assign s_tready        = gen_tready_q;
-  assign lk_valid        = gen_lk_valid_q;
-  assign lk_key          = gen_lk_key_q;
+  assign lookup_valid    = gen_lookup_valid_q;
+  assign lookup_key      = gen_lookup_key_q;
   assign cnt_frame       = gen_cnt_frame_q;
   assign cnt_abort       = gen_cnt_abort_q;
   assign cnt_len_err     = gen_cnt_len_err_q;

@@ -7,31 +7,31 @@ module mms_frer_id (
     input  wire          clk,
     input  wire          rst_n,
     // installs
-    input  wire          rcv_inst,
-    input  wire          gen_inst,
+    input  wire          rcv_install,
+    input  wire          gen_install,
     input  wire [   3:0] inst_index,
     input  wire          inst_valid,
     input  wire [  60:0] inst_key,
     input  wire [   1:0] inst_mask,
     // lookup A, recovery table
-    input  wire          lk_a_valid,
-    input  wire [  60:0] lk_a_key,
-    output wire          lk_a_hit,
-    output wire [   3:0] lk_a_stream,
-    output wire [   1:0] lk_a_epoch,
+    input  wire          lookup_a_valid,
+    input  wire [  60:0] lookup_a_key,
+    output wire          lookup_a_hit,
+    output wire [   3:0] lookup_a_stream,
+    output wire [   1:0] lookup_a_epoch,
     // lookup B, recovery table
-    input  wire          lk_b_valid,
-    input  wire [  60:0] lk_b_key,
-    output wire          lk_b_hit,
-    output wire [   3:0] lk_b_stream,
-    output wire [   1:0] lk_b_epoch,
+    input  wire          lookup_b_valid,
+    input  wire [  60:0] lookup_b_key,
+    output wire          lookup_b_hit,
+    output wire [   3:0] lookup_b_stream,
+    output wire [   1:0] lookup_b_epoch,
     // lookup G, generation table
-    input  wire          lk_g_valid,
-    input  wire [  60:0] lk_g_key,
-    output wire          lk_g_hit,
-    output wire [   3:0] lk_g_stream,
-    output wire [   1:0] lk_g_epoch,
-    output wire [   1:0] lk_g_mask,
+    input  wire          lookup_g_valid,
+    input  wire [  60:0] lookup_g_key,
+    output wire          lookup_g_hit,
+    output wire [   3:0] lookup_g_stream,
+    output wire [   1:0] lookup_g_epoch,
+    output wire [   1:0] lookup_g_mask,
     // installed state
     output wire [  31:0] rcv_epochs,
     output wire [  31:0] gen_epochs,
@@ -72,8 +72,8 @@ module mms_frer_id (
   genvar entry;
   generate
     for (entry = 0; entry < FR_STREAMS; entry = entry + 1) begin : g_entry
-      wire rcv_write = rcv_inst && (inst_index == entry);
-      wire gen_write = gen_inst && (inst_index == entry);
+      wire rcv_write = rcv_install && (inst_index == entry);
+      wire gen_write = gen_install && (inst_index == entry);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -126,11 +126,11 @@ module mms_frer_id (
   generate
     for (entry = 0; entry < FR_STREAMS; entry = entry + 1) begin : g_compare
       assign a_match[entry] = id_rcv_valid_q[entry] &&
-          (id_rcv_key_q[entry*FR_KEY_W+:FR_KEY_W] == lk_a_key);
+          (id_rcv_key_q[entry*FR_KEY_W+:FR_KEY_W] == lookup_a_key);
       assign b_match[entry] = id_rcv_valid_q[entry] &&
-          (id_rcv_key_q[entry*FR_KEY_W+:FR_KEY_W] == lk_b_key);
+          (id_rcv_key_q[entry*FR_KEY_W+:FR_KEY_W] == lookup_b_key);
       assign g_match[entry] = id_gen_valid_q[entry] &&
-          (id_gen_key_q[entry*FR_KEY_W+:FR_KEY_W] == lk_g_key);
+          (id_gen_key_q[entry*FR_KEY_W+:FR_KEY_W] == lookup_g_key);
     end
   endgenerate
 
@@ -167,7 +167,7 @@ module mms_frer_id (
       id_a_hit_q    <= 1'b0;
       id_a_stream_q <= {FR_STREAM_W{1'b0}};
       id_a_epoch_q  <= {FR_EPOCH_W{1'b0}};
-    end else if (lk_a_valid) begin
+    end else if (lookup_a_valid) begin
       id_a_hit_q    <= |a_match;
       id_a_stream_q <= a_index;
       id_a_epoch_q  <= id_rcv_epoch_q[a_index*FR_EPOCH_W+:FR_EPOCH_W];
@@ -179,7 +179,7 @@ module mms_frer_id (
       id_b_hit_q    <= 1'b0;
       id_b_stream_q <= {FR_STREAM_W{1'b0}};
       id_b_epoch_q  <= {FR_EPOCH_W{1'b0}};
-    end else if (lk_b_valid) begin
+    end else if (lookup_b_valid) begin
       id_b_hit_q    <= |b_match;
       id_b_stream_q <= b_index;
       id_b_epoch_q  <= id_rcv_epoch_q[b_index*FR_EPOCH_W+:FR_EPOCH_W];
@@ -192,7 +192,7 @@ module mms_frer_id (
       id_g_stream_q <= {FR_STREAM_W{1'b0}};
       id_g_epoch_q  <= {FR_EPOCH_W{1'b0}};
       id_g_mask_q   <= {FR_MASK_W{1'b0}};
-    end else if (lk_g_valid) begin
+    end else if (lookup_g_valid) begin
       id_g_hit_q    <= |g_match;
       id_g_stream_q <= g_index;
       id_g_epoch_q  <= id_gen_epoch_q[g_index*FR_EPOCH_W+:FR_EPOCH_W];
@@ -200,15 +200,15 @@ module mms_frer_id (
     end
   end
 
-  assign lk_a_hit    = id_a_hit_q;
-  assign lk_a_stream = id_a_stream_q;
-  assign lk_a_epoch  = id_a_epoch_q;
-  assign lk_b_hit    = id_b_hit_q;
-  assign lk_b_stream = id_b_stream_q;
-  assign lk_b_epoch  = id_b_epoch_q;
-  assign lk_g_hit    = id_g_hit_q;
-  assign lk_g_stream = id_g_stream_q;
-  assign lk_g_epoch  = id_g_epoch_q;
-  assign lk_g_mask   = id_g_mask_q;
+  assign lookup_a_hit    = id_a_hit_q;
+  assign lookup_a_stream = id_a_stream_q;
+  assign lookup_a_epoch  = id_a_epoch_q;
+  assign lookup_b_hit    = id_b_hit_q;
+  assign lookup_b_stream = id_b_stream_q;
+  assign lookup_b_epoch  = id_b_epoch_q;
+  assign lookup_g_hit    = id_g_hit_q;
+  assign lookup_g_stream = id_g_stream_q;
+  assign lookup_g_epoch  = id_g_epoch_q;
+  assign lookup_g_mask   = id_g_mask_q;
 
 endmodule

@@ -19,30 +19,30 @@ module mms_frer_in (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire        cfg_rcv_en,
     // stream lookup
-    output wire        lk_valid,
-    output wire [60:0] lk_key,
-    input  wire        lk_hit,
-    input  wire [ 3:0] lk_stream,
-    input  wire [ 1:0] lk_epoch,
+    output wire        lookup_valid,
+    output wire [60:0] lookup_key,
+    input  wire        lookup_hit,
+    input  wire [ 3:0] lookup_stream,
+    input  wire [ 1:0] lookup_epoch,
     // recovery events and decisions
-    output wire        ev_push,
-    output wire        ev_valid,
-    output wire [24:0] ev_data,
-    input  wire        ev_ready,
-    input  wire        dec_valid,
-    input  wire        dec_pass,
-    input  wire        dec_matched,
+    output wire        event_push,
+    output wire        event_valid,
+    output wire [24:0] event_data,
+    input  wire        event_ready,
+    input  wire        decision_valid,
+    input  wire        decision_pass,
+    input  wire        decision_matched,
     // head descriptor
-    output wire        hd_valid,
-    output wire        hd_decided,
-    output wire        hd_pass,
-    output wire        hd_matched,
-    output wire [10:0] hd_start,
-    output wire [10:0] hd_len,
-    output wire [63:0] hd_ts,
-    output wire        hd_tagged,
-    output wire        hd_vlan,
-    input  wire        hd_pop,
+    output wire        head_valid,
+    output wire        head_decided,
+    output wire        head_pass,
+    output wire        head_matched,
+    output wire [10:0] head_start,
+    output wire [10:0] head_len,
+    output wire [63:0] head_ts,
+    output wire        head_tagged,
+    output wire        head_vlan,
+    input  wire        head_pop,
     // buffer read port
     input  wire        rd_en,
     input  wire [ 9:0] rd_addr,
@@ -62,7 +62,7 @@ module mms_frer_in (
   // Port widths are written out above and must follow the header
   generate
     if ((FR_RX_TUSER_W != 72) || (FR_KEY_W != 61) || (FR_STREAM_W != 4) || (FR_EPOCH_W != 2) ||
-        (FR_EV_W != 25) || (FR_RX_BEAT_W != 11) || (FR_LEN_W != 11) || (FR_TS_W != 64) ||
+        (FR_EVENT_W != 25) || (FR_RX_BEAT_W != 11) || (FR_LEN_W != 11) || (FR_TS_W != 64) ||
         (FR_RX_ROW_W != 10) || (FR_ROW_W != 64) || (FR_DATA_W != 32)) begin : g_width_check
       $error("mms_frer_in: port widths differ from mms_frer_defs.vh");
     end
@@ -97,10 +97,10 @@ module mms_frer_in (
   localparam [FR_LEN_W-1:0] LEN_SEQ_VLAN = SEQ_END_VLAN[FR_LEN_W-1:0];
 
   // Where the lookup result of a closing frame is found
-  localparam [1:0] LK_NONE = 2'd0;
-  localparam [1:0] LK_HELD = 2'd1;
-  localparam [1:0] LK_NOW = 2'd2;
-  localparam [1:0] LK_LATE = 2'd3;
+  localparam [1:0] LOOKUP_NONE = 2'd0;
+  localparam [1:0] LOOKUP_HELD = 2'd1;
+  localparam [1:0] LOOKUP_NOW = 2'd2;
+  localparam [1:0] LOOKUP_LATE = 2'd3;
 
   // Descriptor fields, read at the head
   localparam integer DESC_VLAN = 0;
@@ -111,8 +111,8 @@ module mms_frer_in (
   localparam integer DESC_W = DESC_START_LSB + FR_RX_BEAT_W;
 
   // Event fields in two arrays, since the lookup part may arrive a cycle late
-  localparam integer EV_FRAME_W = FR_EV_EPOCH_LSB;
-  localparam integer EV_LOOKUP_W = FR_EV_W - FR_EV_EPOCH_LSB;
+  localparam integer EVENT_FRAME_W = FR_EVENT_EPOCH_LSB;
+  localparam integer EVENT_LOOKUP_W = FR_EVENT_W - FR_EVENT_EPOCH_LSB;
 
   reg in_tready_q;
 
@@ -120,10 +120,10 @@ module mms_frer_in (
   reg in_mid_q;
   reg [BEAT_IDX_W-1:0] in_beat_q;
   reg in_off_q;
-  reg in_noroom_q;
+  reg in_no_room_q;
   reg [FR_RX_PTR_W-1:0] in_wr_ptr_q;
   reg [FR_RX_PTR_W-1:0] in_start_ptr_q;
-  reg [FR_RX_PTR_W-1:0] in_rel_ptr_q;
+  reg [FR_RX_PTR_W-1:0] in_release_ptr_q;
   reg [FR_TS_W-1:0] in_ts_q;
   reg [FR_DA_W-1:0] in_da_q;
   reg [15:0] in_word3_q;
@@ -131,22 +131,22 @@ module mms_frer_in (
   reg [15:0] in_word5_q;
 
   // Lookup
-  reg in_lk_valid_q;
-  reg [FR_KEY_W-1:0] in_lk_key_q;
-  reg in_lk_req_q;
-  reg in_lk_wait_q;
-  reg [EV_LOOKUP_W-1:0] in_lk_res_q;
+  reg in_lookup_valid_q;
+  reg [FR_KEY_W-1:0] in_lookup_key_q;
+  reg in_lookup_request_q;
+  reg in_lookup_wait_q;
+  reg [EVENT_LOOKUP_W-1:0] in_lookup_result_q;
 
   // Close stage, the cycle after the last beat
   reg in_close_s1;
   reg in_kept_s1;
   reg in_bad_s1;
-  reg in_noroom_s1;
+  reg in_no_room_s1;
   reg in_over_s1;
   reg [FR_LEN_W-1:0] in_len_s1;
   reg [FR_RX_BEAT_W-1:0] in_start_s1;
   reg [FR_DESC_IDX_W-1:0] in_slot_s1;
-  reg [1:0] in_lk_mode_s1;
+  reg [1:0] in_lookup_mode_s1;
 
   // Lookup result that arrives after the close stage
   reg in_late_s2;
@@ -155,24 +155,24 @@ module mms_frer_in (
   // Descriptor queue pointers, each with a wrap bit
   reg [FR_DESC_PTR_W-1:0] in_alloc_ptr_q;
   reg [FR_DESC_PTR_W-1:0] in_desc_ptr_q;
-  reg [FR_DESC_PTR_W-1:0] in_ev_ptr_q;
-  reg [FR_DESC_PTR_W-1:0] in_dec_ptr_q;
-  reg [FR_DESC_PTR_W-1:0] in_hd_ptr_q;
+  reg [FR_DESC_PTR_W-1:0] in_event_ptr_q;
+  reg [FR_DESC_PTR_W-1:0] in_decision_ptr_q;
+  reg [FR_DESC_PTR_W-1:0] in_head_ptr_q;
 
   // Per-descriptor state
-  reg [FR_DESC_DEPTH-1:0] in_ev_ready_q;
+  reg [FR_DESC_DEPTH-1:0] in_event_ready_q;
   reg [FR_DESC_DEPTH-1:0] in_decided_q;
   reg [FR_DESC_DEPTH-1:0] in_pass_q;
   reg [FR_DESC_DEPTH-1:0] in_matched_q;
 
   // Head and event registers seen by elim and the engine
-  reg in_hd_valid_q;
-  reg [DESC_W-1:0] in_hd_desc_q;
-  reg in_hd_decided_q;
-  reg in_hd_pass_q;
-  reg in_hd_matched_q;
-  reg in_ev_valid_q;
-  reg [FR_EV_W-1:0] in_ev_data_q;
+  reg in_head_valid_q;
+  reg [DESC_W-1:0] in_head_desc_q;
+  reg in_head_decided_q;
+  reg in_head_pass_q;
+  reg in_head_matched_q;
+  reg in_event_valid_q;
+  reg [FR_EVENT_W-1:0] in_event_data_q;
 
   // Beat on the port
   wire take = s_tvalid && in_tready_q;
@@ -180,16 +180,16 @@ module mms_frer_in (
   wire [BEAT_IDX_W-1:0] beat_idx = first ? {BEAT_IDX_W{1'b0}} : in_beat_q;
   wire frame_off = first ? !cfg_rcv_en : in_off_q;
   wire over_now = beat_idx >= OVER_BEAT;
-  wire noroom_before = !first && in_noroom_q;
-  wire [FR_RX_PTR_W-1:0] buf_used = in_wr_ptr_q - in_rel_ptr_q;
+  wire no_room_before = !first && in_no_room_q;
+  wire [FR_RX_PTR_W-1:0] buf_used = in_wr_ptr_q - in_release_ptr_q;
   wire room_now = buf_used != BUF_FULL;
-  wire store = take && !frame_off && !over_now && !noroom_before && room_now;
+  wire store = take && !frame_off && !over_now && !no_room_before && room_now;
   wire status_good = s_tuser[FR_STATUS_GOOD];
-  wire [FR_DESC_PTR_W-1:0] desc_used = in_alloc_ptr_q - in_hd_ptr_q;
+  wire [FR_DESC_PTR_W-1:0] desc_used = in_alloc_ptr_q - in_head_ptr_q;
   wire desc_full = desc_used == DESC_FULL;
-  wire noroom_frame = noroom_before || !room_now || desc_full;
+  wire no_room_frame = no_room_before || !room_now || desc_full;
   wire close = take && s_tlast;
-  wire kept = !frame_off && !over_now && status_good && !noroom_frame;
+  wire kept = !frame_off && !over_now && status_good && !no_room_frame;
 
   // Length of the frame in octets, at its last beat
   reg [2:0] last_octets;
@@ -210,19 +210,19 @@ module mms_frer_in (
   wire key_long = !s_tlast || s_tkeep[1];
   wire key_vlan = (!s_tlast || s_tkeep[3]) && ({s_tdata[7:0], s_tdata[15:8]} == FR_TPID_VLAN);
   wire [FR_VID_W-1:0] key_vid = key_vlan ? {s_tdata[19:16], s_tdata[31:24]} : {FR_VID_W{1'b0}};
-  wire lk_request = key_beat && key_long;
+  wire lookup_request = key_beat && key_long;
 
-  reg [1:0] close_lk_mode;
+  reg [1:0] close_lookup_mode;
 
   always @(*) begin
-    if (lk_request) begin
-      close_lk_mode = LK_LATE;
-    end else if (!in_lk_req_q || first) begin
-      close_lk_mode = LK_NONE;
-    end else if (in_lk_valid_q) begin
-      close_lk_mode = LK_NOW;
+    if (lookup_request) begin
+      close_lookup_mode = LOOKUP_LATE;
+    end else if (!in_lookup_request_q || first) begin
+      close_lookup_mode = LOOKUP_NONE;
+    end else if (in_lookup_valid_q) begin
+      close_lookup_mode = LOOKUP_NOW;
     end else begin
-      close_lk_mode = LK_HELD;
+      close_lookup_mode = LOOKUP_HELD;
     end
   end
 
@@ -247,14 +247,14 @@ module mms_frer_in (
 
   // Write pointer. A kept frame commits its beats, a dropped one rewinds.
   wire [ FR_RX_PTR_W-1:0] wr_ptr_inc = in_wr_ptr_q + PTR_ONE;
-  wire [FR_RX_BEAT_W-1:0] hd_beats;
+  wire [FR_RX_BEAT_W-1:0] head_beats;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_tready_q    <= 1'b0;
       in_wr_ptr_q    <= {FR_RX_PTR_W{1'b0}};
       in_start_ptr_q <= {FR_RX_PTR_W{1'b0}};
-      in_rel_ptr_q   <= {FR_RX_PTR_W{1'b0}};
+      in_release_ptr_q   <= {FR_RX_PTR_W{1'b0}};
       in_alloc_ptr_q <= {FR_DESC_PTR_W{1'b0}};
     end else begin
       in_tready_q <= 1'b1;
@@ -271,8 +271,8 @@ module mms_frer_in (
         in_wr_ptr_q <= wr_ptr_inc;
       end
 
-      if (hd_pop) begin
-        in_rel_ptr_q <= in_rel_ptr_q + {{(FR_RX_PTR_W - FR_RX_BEAT_W) {1'b0}}, hd_beats};
+      if (head_pop) begin
+        in_release_ptr_q <= in_release_ptr_q + {{(FR_RX_PTR_W - FR_RX_BEAT_W) {1'b0}}, head_beats};
       end
     end
   end
@@ -280,19 +280,19 @@ module mms_frer_in (
   // Frame state and parse captures
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_mid_q    <= 1'b0;
-      in_beat_q   <= {BEAT_IDX_W{1'b0}};
-      in_off_q    <= 1'b0;
-      in_noroom_q <= 1'b0;
-      in_ts_q     <= {FR_TS_W{1'b0}};
-      in_da_q     <= {FR_DA_W{1'b0}};
-      in_word3_q  <= 16'd0;
-      in_word4_q  <= 16'd0;
-      in_word5_q  <= 16'd0;
+      in_mid_q     <= 1'b0;
+      in_beat_q    <= {BEAT_IDX_W{1'b0}};
+      in_off_q     <= 1'b0;
+      in_no_room_q <= 1'b0;
+      in_ts_q      <= {FR_TS_W{1'b0}};
+      in_da_q      <= {FR_DA_W{1'b0}};
+      in_word3_q   <= 16'd0;
+      in_word4_q   <= 16'd0;
+      in_word5_q   <= 16'd0;
     end else if (take) begin
       in_mid_q    <= !s_tlast;
       in_off_q    <= frame_off;
-      in_noroom_q <= !s_tlast && (noroom_before || (!frame_off && !over_now && !room_now));
+      in_no_room_q <= !s_tlast && (no_room_before || (!frame_off && !over_now && !room_now));
 
       if (s_tlast) begin
         in_beat_q <= {BEAT_IDX_W{1'b0}};
@@ -318,27 +318,27 @@ module mms_frer_in (
   // Lookup request and result
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_lk_valid_q <= 1'b0;
-      in_lk_key_q   <= {FR_KEY_W{1'b0}};
-      in_lk_req_q   <= 1'b0;
-      in_lk_wait_q  <= 1'b0;
-      in_lk_res_q   <= {EV_LOOKUP_W{1'b0}};
+      in_lookup_valid_q <= 1'b0;
+      in_lookup_key_q <= {FR_KEY_W{1'b0}};
+      in_lookup_request_q <= 1'b0;
+      in_lookup_wait_q <= 1'b0;
+      in_lookup_result_q <= {EVENT_LOOKUP_W{1'b0}};
     end else begin
-      in_lk_valid_q <= lk_request;
-      in_lk_wait_q  <= in_lk_valid_q;
+      in_lookup_valid_q <= lookup_request;
+      in_lookup_wait_q  <= in_lookup_valid_q;
 
-      if (lk_request) begin
-        in_lk_key_q <= {in_da_q, key_vlan, key_vid};
+      if (lookup_request) begin
+        in_lookup_key_q <= {in_da_q, key_vlan, key_vid};
       end
 
       if (close) begin
-        in_lk_req_q <= 1'b0;
-      end else if (lk_request) begin
-        in_lk_req_q <= 1'b1;
+        in_lookup_request_q <= 1'b0;
+      end else if (lookup_request) begin
+        in_lookup_request_q <= 1'b1;
       end
 
-      if (in_lk_wait_q) begin
-        in_lk_res_q <= {lk_hit, lk_stream, lk_epoch};
+      if (in_lookup_wait_q) begin
+        in_lookup_result_q <= {lookup_hit, lookup_stream, lookup_epoch};
       end
     end
   end
@@ -346,48 +346,49 @@ module mms_frer_in (
   // Close stage registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_close_s1   <= 1'b0;
-      in_kept_s1    <= 1'b0;
-      in_bad_s1     <= 1'b0;
-      in_noroom_s1  <= 1'b0;
-      in_over_s1    <= 1'b0;
-      in_len_s1     <= {FR_LEN_W{1'b0}};
-      in_start_s1   <= {FR_RX_BEAT_W{1'b0}};
-      in_slot_s1    <= {FR_DESC_IDX_W{1'b0}};
-      in_lk_mode_s1 <= LK_NONE;
+      in_close_s1       <= 1'b0;
+      in_kept_s1        <= 1'b0;
+      in_bad_s1         <= 1'b0;
+      in_no_room_s1     <= 1'b0;
+      in_over_s1        <= 1'b0;
+      in_len_s1         <= {FR_LEN_W{1'b0}};
+      in_start_s1       <= {FR_RX_BEAT_W{1'b0}};
+      in_slot_s1        <= {FR_DESC_IDX_W{1'b0}};
+      in_lookup_mode_s1 <= LOOKUP_NONE;
     end else begin
       in_close_s1  <= close;
       in_kept_s1   <= close && kept;
       in_over_s1   <= close && !frame_off && over_now;
       in_bad_s1    <= close && !frame_off && !over_now && !status_good;
-      in_noroom_s1 <= close && !frame_off && !over_now && status_good && noroom_frame;
+      in_no_room_s1 <= close && !frame_off && !over_now && status_good && no_room_frame;
 
       if (close) begin
-        in_len_s1     <= close_len;
-        in_start_s1   <= in_start_ptr_q[FR_RX_BEAT_W-1:0];
-        in_slot_s1    <= in_alloc_ptr_q[FR_DESC_IDX_W-1:0];
-        in_lk_mode_s1 <= close_lk_mode;
+        in_len_s1         <= close_len;
+        in_start_s1       <= in_start_ptr_q[FR_RX_BEAT_W-1:0];
+        in_slot_s1        <= in_alloc_ptr_q[FR_DESC_IDX_W-1:0];
+        in_lookup_mode_s1 <= close_lookup_mode;
       end
     end
   end
 
   // Tag parse of the closed frame. The captured words of a short frame are
   // stale, so every compare is qualified by the length.
-  wire cs_vlan = (in_len_s1 >= LEN_VLAN) && (in_word3_q == FR_TPID_VLAN);
-  wire cs_tag_plain = (in_len_s1 >= LEN_TAG) && (in_word3_q == FR_ETYPE_RTAG);
-  wire cs_tag_vlan = (in_len_s1 >= LEN_TAG_VLAN) && (in_word4_q == FR_ETYPE_RTAG);
-  wire cs_tagged = cs_vlan ? cs_tag_vlan : cs_tag_plain;
-  wire cs_enc_err = cs_tagged && (in_len_s1 < (cs_vlan ? LEN_SEQ_VLAN : LEN_SEQ));
-  wire [FR_SEQ_W-1:0] cs_seq = (cs_tagged && !cs_enc_err) ? (cs_vlan ? in_word5_q : in_word4_q) :
+  wire close_vlan = (in_len_s1 >= LEN_VLAN) && (in_word3_q == FR_TPID_VLAN);
+  wire close_tag_plain = (in_len_s1 >= LEN_TAG) && (in_word3_q == FR_ETYPE_RTAG);
+  wire close_tag_vlan = (in_len_s1 >= LEN_TAG_VLAN) && (in_word4_q == FR_ETYPE_RTAG);
+  wire close_tagged = close_vlan ? close_tag_vlan : close_tag_plain;
+  wire close_encoding_err = close_tagged && (in_len_s1 < (close_vlan ? LEN_SEQ_VLAN : LEN_SEQ));
+  wire [FR_SEQ_W-1:0] close_seq =
+      (close_tagged && !close_encoding_err) ? (close_vlan ? in_word5_q : in_word4_q) :
       {FR_SEQ_W{1'b0}};
-  wire cs_write = in_close_s1 && in_kept_s1;
-  reg [EV_LOOKUP_W-1:0] cs_lookup;
+  wire close_write = in_close_s1 && in_kept_s1;
+  reg [EVENT_LOOKUP_W-1:0] close_lookup;
 
   always @(*) begin
-    case (in_lk_mode_s1)
-      LK_HELD: cs_lookup = in_lk_res_q;
-      LK_NOW:  cs_lookup = {lk_hit, lk_stream, lk_epoch};
-      default: cs_lookup = {EV_LOOKUP_W{1'b0}};
+    case (in_lookup_mode_s1)
+      LOOKUP_HELD: close_lookup = in_lookup_result_q;
+      LOOKUP_NOW: close_lookup = {lookup_hit, lookup_stream, lookup_epoch};
+      default: close_lookup = {EVENT_LOOKUP_W{1'b0}};
     endcase
   end
 
@@ -396,7 +397,7 @@ module mms_frer_in (
       in_late_s2      <= 1'b0;
       in_late_slot_s2 <= {FR_DESC_IDX_W{1'b0}};
     end else begin
-      in_late_s2      <= cs_write && (in_lk_mode_s1 == LK_LATE);
+      in_late_s2      <= close_write && (in_lookup_mode_s1 == LOOKUP_LATE);
       in_late_slot_s2 <= in_slot_s1;
     end
   end
@@ -405,11 +406,11 @@ module mms_frer_in (
   // register takes when the head is popped.
   wire [DESC_W-1:0] desc_wr_data;
   wire [DESC_W-1:0] desc_rd_data;
-  wire [FR_DESC_IDX_W-1:0] hd_slot = in_hd_ptr_q[FR_DESC_IDX_W-1:0];
-  wire [FR_DESC_IDX_W-1:0] hd_slot_next = hd_slot + 1'b1;
+  wire [FR_DESC_IDX_W-1:0] head_slot = in_head_ptr_q[FR_DESC_IDX_W-1:0];
+  wire [FR_DESC_IDX_W-1:0] head_slot_next = head_slot + 1'b1;
 
-  assign desc_wr_data[DESC_VLAN] = cs_vlan;
-  assign desc_wr_data[DESC_TAGGED] = cs_tagged;
+  assign desc_wr_data[DESC_VLAN] = close_vlan;
+  assign desc_wr_data[DESC_TAGGED] = close_tagged;
   assign desc_wr_data[DESC_TS_LSB+:FR_TS_W] = in_ts_q;
   assign desc_wr_data[DESC_LEN_LSB+:FR_LEN_W] = in_len_s1;
   assign desc_wr_data[DESC_START_LSB+:FR_RX_BEAT_W] = in_start_s1;
@@ -420,95 +421,95 @@ module mms_frer_in (
       .ADDR_W(FR_DESC_IDX_W)
   ) u_desc (
       .clk    (clk),
-      .wr_en  (cs_write),
+      .wr_en  (close_write),
       .wr_addr(in_slot_s1),
       .wr_data(desc_wr_data),
-      .rd_addr(hd_slot_next),
+      .rd_addr(head_slot_next),
       .rd_data(desc_rd_data)
   );
 
   // Event store, written at the close stage and completed by a late lookup
-  wire [EV_FRAME_W-1:0] cs_frame = {cs_tagged, cs_enc_err, cs_seq};
-  wire [EV_LOOKUP_W-1:0] lk_now = {lk_hit, lk_stream, lk_epoch};
-  wire [FR_DESC_IDX_W-1:0] ev_slot = in_ev_ptr_q[FR_DESC_IDX_W-1:0];
-  wire [FR_DESC_IDX_W-1:0] ev_slot_next = ev_slot + 1'b1;
-  wire [EV_FRAME_W-1:0] stored_frame_now;
-  wire [EV_FRAME_W-1:0] stored_frame_after;
-  wire [EV_LOOKUP_W-1:0] stored_lookup_now;
-  wire [EV_LOOKUP_W-1:0] stored_lookup_after;
+  wire [ EVENT_FRAME_W-1:0] close_frame = {close_tagged, close_encoding_err, close_seq};
+  wire [EVENT_LOOKUP_W-1:0] lookup_now = {lookup_hit, lookup_stream, lookup_epoch};
+  wire [ FR_DESC_IDX_W-1:0] event_slot = in_event_ptr_q[FR_DESC_IDX_W-1:0];
+  wire [ FR_DESC_IDX_W-1:0] event_slot_next = event_slot + 1'b1;
+  wire [ EVENT_FRAME_W-1:0] stored_frame_now;
+  wire [ EVENT_FRAME_W-1:0] stored_frame_after;
+  wire [EVENT_LOOKUP_W-1:0] stored_lookup_now;
+  wire [EVENT_LOOKUP_W-1:0] stored_lookup_after;
 
   mms_regfile #(
-      .WIDTH (EV_FRAME_W),
+      .WIDTH (EVENT_FRAME_W),
       .DEPTH (FR_DESC_DEPTH),
       .ADDR_W(FR_DESC_IDX_W),
       .WRITES(1),
       .READS (2)
   ) u_ev_frame (
       .clk    (clk),
-      .wr_en  (cs_write),
+      .wr_en  (close_write),
       .wr_addr(in_slot_s1),
-      .wr_data(cs_frame),
-      .rd_addr({ev_slot_next, ev_slot}),
+      .wr_data(close_frame),
+      .rd_addr({event_slot_next, event_slot}),
       .rd_data({stored_frame_after, stored_frame_now})
   );
 
   mms_regfile #(
-      .WIDTH (EV_LOOKUP_W),
+      .WIDTH (EVENT_LOOKUP_W),
       .DEPTH (FR_DESC_DEPTH),
       .ADDR_W(FR_DESC_IDX_W),
       .WRITES(2),
       .READS (2)
   ) u_ev_lookup (
       .clk    (clk),
-      .wr_en  ({in_late_s2, cs_write}),
+      .wr_en  ({in_late_s2, close_write}),
       .wr_addr({in_late_slot_s2, in_slot_s1}),
-      .wr_data({lk_now, cs_lookup}),
-      .rd_addr({ev_slot_next, ev_slot}),
+      .wr_data({lookup_now, close_lookup}),
+      .rd_addr({event_slot_next, event_slot}),
       .rd_data({stored_lookup_after, stored_lookup_now})
   );
 
-  wire [FR_DESC_IDX_W-1:0] dec_slot = in_dec_ptr_q[FR_DESC_IDX_W-1:0];
-  wire ev_issue = in_ev_valid_q && ev_ready;
+  wire [FR_DESC_IDX_W-1:0] decision_slot = in_decision_ptr_q[FR_DESC_IDX_W-1:0];
+  wire event_issue = in_event_valid_q && event_ready;
 
   // Queue pointers and per-descriptor flags. The close stage, the issue and a
   // decision always address different slots. A pop can meet the decision of
   // its own slot, and its clear must win.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_desc_ptr_q <= {FR_DESC_PTR_W{1'b0}};
-      in_ev_ptr_q   <= {FR_DESC_PTR_W{1'b0}};
-      in_dec_ptr_q  <= {FR_DESC_PTR_W{1'b0}};
-      in_hd_ptr_q   <= {FR_DESC_PTR_W{1'b0}};
-      in_ev_ready_q <= {FR_DESC_DEPTH{1'b0}};
-      in_decided_q  <= {FR_DESC_DEPTH{1'b0}};
-      in_pass_q     <= {FR_DESC_DEPTH{1'b0}};
-      in_matched_q  <= {FR_DESC_DEPTH{1'b0}};
+      in_desc_ptr_q     <= {FR_DESC_PTR_W{1'b0}};
+      in_event_ptr_q    <= {FR_DESC_PTR_W{1'b0}};
+      in_decision_ptr_q <= {FR_DESC_PTR_W{1'b0}};
+      in_head_ptr_q     <= {FR_DESC_PTR_W{1'b0}};
+      in_event_ready_q  <= {FR_DESC_DEPTH{1'b0}};
+      in_decided_q      <= {FR_DESC_DEPTH{1'b0}};
+      in_pass_q         <= {FR_DESC_DEPTH{1'b0}};
+      in_matched_q      <= {FR_DESC_DEPTH{1'b0}};
     end else begin
-      if (cs_write) begin
+      if (close_write) begin
         in_desc_ptr_q <= in_desc_ptr_q + DESC_ONE;
-        in_ev_ready_q[in_slot_s1] <= in_lk_mode_s1 != LK_LATE;
+        in_event_ready_q[in_slot_s1] <= in_lookup_mode_s1 != LOOKUP_LATE;
         in_decided_q[in_slot_s1] <= 1'b0;
       end
 
       if (in_late_s2) begin
-        in_ev_ready_q[in_late_slot_s2] <= 1'b1;
+        in_event_ready_q[in_late_slot_s2] <= 1'b1;
       end
 
-      if (ev_issue) begin
-        in_ev_ptr_q <= in_ev_ptr_q + DESC_ONE;
-        in_ev_ready_q[ev_slot] <= 1'b0;
+      if (event_issue) begin
+        in_event_ptr_q <= in_event_ptr_q + DESC_ONE;
+        in_event_ready_q[event_slot] <= 1'b0;
       end
 
-      if (dec_valid) begin
-        in_dec_ptr_q <= in_dec_ptr_q + DESC_ONE;
-        in_decided_q[dec_slot] <= 1'b1;
-        in_pass_q[dec_slot] <= dec_pass;
-        in_matched_q[dec_slot] <= dec_matched;
+      if (decision_valid) begin
+        in_decision_ptr_q <= in_decision_ptr_q + DESC_ONE;
+        in_decided_q[decision_slot] <= 1'b1;
+        in_pass_q[decision_slot] <= decision_pass;
+        in_matched_q[decision_slot] <= decision_matched;
       end
 
-      if (hd_pop) begin
-        in_hd_ptr_q <= in_hd_ptr_q + DESC_ONE;
-        in_decided_q[hd_slot] <= 1'b0;
+      if (head_pop) begin
+        in_head_ptr_q <= in_head_ptr_q + DESC_ONE;
+        in_decided_q[head_slot] <= 1'b0;
       end
     end
   end
@@ -517,51 +518,51 @@ module mms_frer_in (
   // is complete, and looks at the slot after it for the edge of an issue.
   // Writes of the same edge are forwarded, so an event leaves no later than
   // with a combinational read.
-  reg ev_ready_now;
-  reg ev_ready_after;
-  reg [EV_FRAME_W-1:0] ev_frame_now;
-  reg [EV_FRAME_W-1:0] ev_frame_after;
-  reg [EV_LOOKUP_W-1:0] ev_lookup_now;
-  reg [EV_LOOKUP_W-1:0] ev_lookup_after;
+  reg event_ready_now;
+  reg event_ready_after;
+  reg [EVENT_FRAME_W-1:0] event_frame_now;
+  reg [EVENT_FRAME_W-1:0] event_frame_after;
+  reg [EVENT_LOOKUP_W-1:0] event_lookup_now;
+  reg [EVENT_LOOKUP_W-1:0] event_lookup_after;
 
   always @(*) begin
-    ev_ready_now  = in_ev_ready_q[ev_slot];
-    ev_frame_now  = stored_frame_now;
-    ev_lookup_now = stored_lookup_now;
-    if (cs_write && (in_slot_s1 == ev_slot)) begin
-      ev_ready_now  = in_lk_mode_s1 != LK_LATE;
-      ev_frame_now  = cs_frame;
-      ev_lookup_now = cs_lookup;
+    event_ready_now  = in_event_ready_q[event_slot];
+    event_frame_now  = stored_frame_now;
+    event_lookup_now = stored_lookup_now;
+    if (close_write && (in_slot_s1 == event_slot)) begin
+      event_ready_now  = in_lookup_mode_s1 != LOOKUP_LATE;
+      event_frame_now  = close_frame;
+      event_lookup_now = close_lookup;
     end
-    if (in_late_s2 && (in_late_slot_s2 == ev_slot)) begin
-      ev_ready_now  = 1'b1;
-      ev_lookup_now = lk_now;
+    if (in_late_s2 && (in_late_slot_s2 == event_slot)) begin
+      event_ready_now  = 1'b1;
+      event_lookup_now = lookup_now;
     end
 
-    ev_ready_after  = in_ev_ready_q[ev_slot_next];
-    ev_frame_after  = stored_frame_after;
-    ev_lookup_after = stored_lookup_after;
-    if (cs_write && (in_slot_s1 == ev_slot_next)) begin
-      ev_ready_after  = in_lk_mode_s1 != LK_LATE;
-      ev_frame_after  = cs_frame;
-      ev_lookup_after = cs_lookup;
+    event_ready_after  = in_event_ready_q[event_slot_next];
+    event_frame_after  = stored_frame_after;
+    event_lookup_after = stored_lookup_after;
+    if (close_write && (in_slot_s1 == event_slot_next)) begin
+      event_ready_after  = in_lookup_mode_s1 != LOOKUP_LATE;
+      event_frame_after  = close_frame;
+      event_lookup_after = close_lookup;
     end
-    if (in_late_s2 && (in_late_slot_s2 == ev_slot_next)) begin
-      ev_ready_after  = 1'b1;
-      ev_lookup_after = lk_now;
+    if (in_late_s2 && (in_late_slot_s2 == event_slot_next)) begin
+      event_ready_after  = 1'b1;
+      event_lookup_after = lookup_now;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_ev_valid_q <= 1'b0;
-      in_ev_data_q  <= {FR_EV_W{1'b0}};
-    end else if (ev_issue) begin
-      in_ev_valid_q <= ev_ready_after;
-      in_ev_data_q  <= {ev_lookup_after, ev_frame_after};
+      in_event_valid_q <= 1'b0;
+      in_event_data_q  <= {FR_EVENT_W{1'b0}};
+    end else if (event_issue) begin
+      in_event_valid_q <= event_ready_after;
+      in_event_data_q  <= {event_lookup_after, event_frame_after};
     end else begin
-      in_ev_valid_q <= ev_ready_now;
-      in_ev_data_q  <= {ev_lookup_now, ev_frame_now};
+      in_event_valid_q <= event_ready_now;
+      in_event_data_q  <= {event_lookup_now, event_frame_now};
     end
   end
 
@@ -570,64 +571,65 @@ module mms_frer_in (
   // A decision for the head is also shown at once, which saves elim a cycle
   // on an idle egress. An undecided head is always the next one decided, so
   // no slot compare sits in that path.
-  wire dec_head_now = dec_valid && in_hd_valid_q && !in_hd_decided_q;
-  wire hd_write_next = cs_write && (in_slot_s1 == hd_slot_next);
-  wire [FR_DESC_PTR_W-1:0] desc_ptr_next = in_desc_ptr_q + {{(FR_DESC_PTR_W - 1) {1'b0}}, cs_write};
-  wire [FR_DESC_PTR_W-1:0] hd_ptr_next = in_hd_ptr_q + {{(FR_DESC_PTR_W - 1) {1'b0}}, hd_pop};
-  wire dec_at_head = dec_valid && (dec_slot == hd_slot);
-  wire dec_at_next = dec_valid && (dec_slot == hd_slot_next);
+  wire decision_head_now = decision_valid && in_head_valid_q && !in_head_decided_q;
+  wire head_write_next = close_write && (in_slot_s1 == head_slot_next);
+  wire [FR_DESC_PTR_W-1:0] desc_ptr_next = in_desc_ptr_q +
+      {{(FR_DESC_PTR_W - 1) {1'b0}}, close_write};
+  wire [FR_DESC_PTR_W-1:0] head_ptr_next = in_head_ptr_q + {{(FR_DESC_PTR_W - 1) {1'b0}}, head_pop};
+  wire decision_at_head = decision_valid && (decision_slot == head_slot);
+  wire decision_at_next = decision_valid && (decision_slot == head_slot_next);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_hd_valid_q   <= 1'b0;
-      in_hd_desc_q    <= {DESC_W{1'b0}};
-      in_hd_decided_q <= 1'b0;
-      in_hd_pass_q    <= 1'b0;
-      in_hd_matched_q <= 1'b0;
+      in_head_valid_q   <= 1'b0;
+      in_head_desc_q    <= {DESC_W{1'b0}};
+      in_head_decided_q <= 1'b0;
+      in_head_pass_q    <= 1'b0;
+      in_head_matched_q <= 1'b0;
     end else begin
-      in_hd_valid_q <= hd_ptr_next != desc_ptr_next;
+      in_head_valid_q <= head_ptr_next != desc_ptr_next;
 
-      if (hd_pop) begin
-        in_hd_desc_q    <= hd_write_next ? desc_wr_data : desc_rd_data;
-        in_hd_decided_q <= in_decided_q[hd_slot_next] || dec_at_next;
-        in_hd_pass_q    <= dec_at_next ? dec_pass : in_pass_q[hd_slot_next];
-        in_hd_matched_q <= dec_at_next ? dec_matched : in_matched_q[hd_slot_next];
-      end else if (!in_hd_valid_q) begin
-        in_hd_desc_q    <= desc_wr_data;
-        in_hd_decided_q <= 1'b0;
-      end else if (dec_at_head) begin
-        in_hd_decided_q <= 1'b1;
-        in_hd_pass_q    <= dec_pass;
-        in_hd_matched_q <= dec_matched;
+      if (head_pop) begin
+        in_head_desc_q    <= head_write_next ? desc_wr_data : desc_rd_data;
+        in_head_decided_q <= in_decided_q[head_slot_next] || decision_at_next;
+        in_head_pass_q    <= decision_at_next ? decision_pass : in_pass_q[head_slot_next];
+        in_head_matched_q <= decision_at_next ? decision_matched : in_matched_q[head_slot_next];
+      end else if (!in_head_valid_q) begin
+        in_head_desc_q    <= desc_wr_data;
+        in_head_decided_q <= 1'b0;
+      end else if (decision_at_head) begin
+        in_head_decided_q <= 1'b1;
+        in_head_pass_q    <= decision_pass;
+        in_head_matched_q <= decision_matched;
       end
     end
   end
 
   // Beats of the head frame, released by a pop
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [FR_LEN_W-1:0] hd_len_round = hd_len + 11'd3;
+  wire [FR_LEN_W-1:0] head_len_round = head_len + 11'd3;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign hd_beats = {2'b00, hd_len_round[FR_LEN_W-1:2]};
+  assign head_beats = {2'b00, head_len_round[FR_LEN_W-1:2]};
 
   // Outputs
   assign s_tready = in_tready_q;
-  assign lk_valid = in_lk_valid_q;
-  assign lk_key = in_lk_key_q;
-  assign ev_push = cs_write;
-  assign ev_valid = in_ev_valid_q;
-  assign ev_data = in_ev_data_q;
-  assign hd_valid = in_hd_valid_q;
-  assign hd_decided = in_hd_decided_q || dec_head_now;
-  assign hd_pass = dec_head_now ? dec_pass : in_hd_pass_q;
-  assign hd_matched = dec_head_now ? dec_matched : in_hd_matched_q;
-  assign hd_start = in_hd_desc_q[DESC_START_LSB+:FR_RX_BEAT_W];
-  assign hd_len = in_hd_desc_q[DESC_LEN_LSB+:FR_LEN_W];
-  assign hd_ts = in_hd_desc_q[DESC_TS_LSB+:FR_TS_W];
-  assign hd_tagged = in_hd_desc_q[DESC_TAGGED];
-  assign hd_vlan = in_hd_desc_q[DESC_VLAN];
+  assign lookup_valid = in_lookup_valid_q;
+  assign lookup_key = in_lookup_key_q;
+  assign event_push = close_write;
+  assign event_valid = in_event_valid_q;
+  assign event_data = in_event_data_q;
+  assign head_valid = in_head_valid_q;
+  assign head_decided = in_head_decided_q || decision_head_now;
+  assign head_pass = decision_head_now ? decision_pass : in_head_pass_q;
+  assign head_matched = decision_head_now ? decision_matched : in_head_matched_q;
+  assign head_start = in_head_desc_q[DESC_START_LSB+:FR_RX_BEAT_W];
+  assign head_len = in_head_desc_q[DESC_LEN_LSB+:FR_LEN_W];
+  assign head_ts = in_head_desc_q[DESC_TS_LSB+:FR_TS_W];
+  assign head_tagged = in_head_desc_q[DESC_TAGGED];
+  assign head_vlan = in_head_desc_q[DESC_VLAN];
   assign cnt_frame = in_close_s1;
   assign cnt_bad = in_bad_s1;
-  assign cnt_no_room = in_noroom_s1;
+  assign cnt_no_room = in_no_room_s1;
   assign cnt_oversize = in_over_s1;
 
 endmodule

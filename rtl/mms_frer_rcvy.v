@@ -9,24 +9,24 @@ module mms_frer_rcvy (
     input  wire         clk,
     input  wire         rst_n,
     // frame events
-    input  wire         ev_a_push,
-    input  wire         ev_a_valid,
-    input  wire [ 24:0] ev_a_data,
-    output wire         ev_a_ready,
-    input  wire         ev_b_push,
-    input  wire         ev_b_valid,
-    input  wire [ 24:0] ev_b_data,
-    output wire         ev_b_ready,
+    input  wire         event_a_push,
+    input  wire         event_a_valid,
+    input  wire [ 24:0] event_a_data,
+    output wire         event_a_ready,
+    input  wire         event_b_push,
+    input  wire         event_b_valid,
+    input  wire [ 24:0] event_b_data,
+    output wire         event_b_ready,
     // decisions
-    output wire         dec_valid,
-    output wire         dec_port,
-    output wire         dec_pass,
-    output wire         dec_matched,
-    output wire         dec_enc_err,
+    output wire         decision_valid,
+    output wire         decision_port,
+    output wire         decision_pass,
+    output wire         decision_matched,
+    output wire         decision_encoding_err,
     // recovery table
     input  wire [ 31:0] rcv_epochs,
-    input  wire         inst_valid,
-    input  wire [  3:0] inst_stream,
+    input  wire         install_valid,
+    input  wire [  3:0] install_stream,
     // settings
     input  wire [ 95:0] cfg_hist_len,
     input  wire [255:0] cfg_reset_ticks,
@@ -49,7 +49,7 @@ module mms_frer_rcvy (
 
   localparam [1:0] KIND_FRAME = 2'd0;
   localparam [1:0] KIND_SW = 2'd1;
-  localparam [1:0] KIND_EXP = 2'd2;
+  localparam [1:0] KIND_EXPIRY = 2'd2;
   localparam integer LOST_W = 6;
   localparam integer HIST_INDEX_W = 5;
   localparam integer RECORD_CNT_W = FR_RC_NUM * FR_CNT_W;
@@ -59,88 +59,88 @@ module mms_frer_rcvy (
   localparam [FR_CNT_W-1:0] CNT_ONE = {{(FR_CNT_W - 1) {1'b0}}, 1'b1};
 
   // Records: TakeAny, RecovSeqNum, SequenceHistory and seven counters
-  reg  [             FR_STREAMS-1:0] rcvy_take_any_q;
-  reg  [    FR_STREAMS*FR_SEQ_W-1:0] rcvy_recov_seq_q;
-  reg  [   FR_STREAMS*FR_HIST_W-1:0] rcvy_hist_q;
-  reg  [FR_STREAMS*RECORD_CNT_W-1:0] rcvy_cnt_q;
+  reg [FR_STREAMS-1:0] rcvy_take_any_q;
+  reg [FR_STREAMS*FR_SEQ_W-1:0] rcvy_recov_seq_q;
+  reg [FR_STREAMS*FR_HIST_W-1:0] rcvy_hist_q;
+  reg [FR_STREAMS*RECORD_CNT_W-1:0] rcvy_cnt_q;
 
   // Timers
-  wire [             FR_STREAMS-1:0] tmr_due;
+  wire [FR_STREAMS-1:0] tmr_due;
 
   // Issue
-  wire                               iss_frame;
-  wire                               iss_port;
-  wire                               iss_sw;
-  wire                               iss_exp;
-  wire [            FR_STREAM_W-1:0] iss_exp_stream;
-  wire [             FR_SW_OP_W-1:0] iss_sw_op;
-  wire [            FR_STREAM_W-1:0] iss_sw_stream;
-  wire [          FR_RC_INDEX_W-1:0] iss_sw_index;
+  wire iss_frame;
+  wire iss_port;
+  wire iss_sw;
+  wire iss_expiry;
+  wire [FR_STREAM_W-1:0] iss_expiry_stream;
+  wire [FR_SW_OP_W-1:0] iss_sw_op;
+  wire [FR_STREAM_W-1:0] iss_sw_stream;
+  wire [FR_RC_INDEX_W-1:0] iss_sw_index;
 
   // Stage registers
-  reg                                rcvy_s1_valid_q;
-  reg  [                        1:0] rcvy_s1_kind_q;
-  reg                                rcvy_s1_lock_q;
-  reg  [            FR_STREAM_W-1:0] rcvy_s1_stream_q;
-  reg                                rcvy_s2_valid_q;
-  reg  [                        1:0] rcvy_s2_kind_q;
-  reg                                rcvy_s2_lock_q;
-  reg  [            FR_STREAM_W-1:0] rcvy_s2_stream_q;
-  reg                                rcvy_s3_valid_q;
-  reg  [                        1:0] rcvy_s3_kind_q;
-  reg  [            FR_STREAM_W-1:0] rcvy_s3_stream_q;
-  reg                                rcvy_sw_done_q;
+  reg rcvy_s1_valid_q;
+  reg [1:0] rcvy_s1_kind_q;
+  reg rcvy_s1_lock_q;
+  reg [FR_STREAM_W-1:0] rcvy_s1_stream_q;
+  reg rcvy_s2_valid_q;
+  reg [1:0] rcvy_s2_kind_q;
+  reg rcvy_s2_lock_q;
+  reg [FR_STREAM_W-1:0] rcvy_s2_stream_q;
+  reg rcvy_s3_valid_q;
+  reg [1:0] rcvy_s3_kind_q;
+  reg [FR_STREAM_W-1:0] rcvy_s3_stream_q;
+  reg rcvy_sw_done_q;
 
   // Frame event fields
-  wire                               ev_a_hit = ev_a_data[FR_EV_HIT];
-  wire                               ev_b_hit = ev_b_data[FR_EV_HIT];
-  wire                               ev_a_lock = ev_a_hit && !ev_a_data[FR_EV_ENC_ERR];
-  wire                               ev_b_lock = ev_b_hit && !ev_b_data[FR_EV_ENC_ERR];
+  wire event_a_hit = event_a_data[FR_EVENT_HIT];
+  wire event_b_hit = event_b_data[FR_EVENT_HIT];
+  wire event_a_lock = event_a_hit && !event_a_data[FR_EVENT_ENCODING_ERR];
+  wire event_b_lock = event_b_hit && !event_b_data[FR_EVENT_ENCODING_ERR];
 
   mms_frer_rcvy_issue u_issue (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ev_a_push      (ev_a_push),
-      .ev_a_valid     (ev_a_valid),
-      .ev_a_lock      (ev_a_lock),
-      .ev_a_stream    (ev_a_data[FR_EV_STREAM_LSB+:FR_STREAM_W]),
-      .ev_b_push      (ev_b_push),
-      .ev_b_valid     (ev_b_valid),
-      .ev_b_lock      (ev_b_lock),
-      .ev_b_stream    (ev_b_data[FR_EV_STREAM_LSB+:FR_STREAM_W]),
-      .sw_valid       (sw_valid),
-      .sw_op          (sw_op),
-      .sw_stream      (sw_stream),
-      .sw_index       (sw_index),
-      .sw_done        (rcvy_sw_done_q),
-      .tmr_due        (tmr_due),
-      .exp_done       (rcvy_s3_valid_q && (rcvy_s3_kind_q == KIND_EXP)),
-      .exp_done_stream(rcvy_s3_stream_q),
-      .s1_lock        (rcvy_s1_valid_q && rcvy_s1_lock_q),
-      .s1_stream      (rcvy_s1_stream_q),
-      .s2_lock        (rcvy_s2_valid_q && rcvy_s2_lock_q),
-      .s2_stream      (rcvy_s2_stream_q),
-      .iss_frame      (iss_frame),
-      .iss_port       (iss_port),
-      .iss_sw         (iss_sw),
-      .iss_exp        (iss_exp),
-      .iss_exp_stream (iss_exp_stream),
-      .iss_sw_op      (iss_sw_op),
-      .iss_sw_stream  (iss_sw_stream),
-      .iss_sw_index   (iss_sw_index),
-      .ev_a_ready     (ev_a_ready),
-      .ev_b_ready     (ev_b_ready)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .event_a_push      (event_a_push),
+      .event_a_valid     (event_a_valid),
+      .event_a_lock      (event_a_lock),
+      .event_a_stream    (event_a_data[FR_EVENT_STREAM_LSB+:FR_STREAM_W]),
+      .event_b_push      (event_b_push),
+      .event_b_valid     (event_b_valid),
+      .event_b_lock      (event_b_lock),
+      .event_b_stream    (event_b_data[FR_EVENT_STREAM_LSB+:FR_STREAM_W]),
+      .sw_valid          (sw_valid),
+      .sw_op             (sw_op),
+      .sw_stream         (sw_stream),
+      .sw_index          (sw_index),
+      .sw_done           (rcvy_sw_done_q),
+      .tmr_due           (tmr_due),
+      .expiry_done       (rcvy_s3_valid_q && (rcvy_s3_kind_q == KIND_EXPIRY)),
+      .expiry_done_stream(rcvy_s3_stream_q),
+      .s1_lock           (rcvy_s1_valid_q && rcvy_s1_lock_q),
+      .s1_stream         (rcvy_s1_stream_q),
+      .s2_lock           (rcvy_s2_valid_q && rcvy_s2_lock_q),
+      .s2_stream         (rcvy_s2_stream_q),
+      .iss_frame         (iss_frame),
+      .iss_port          (iss_port),
+      .iss_sw            (iss_sw),
+      .iss_expiry        (iss_expiry),
+      .iss_expiry_stream (iss_expiry_stream),
+      .iss_sw_op         (iss_sw_op),
+      .iss_sw_stream     (iss_sw_stream),
+      .iss_sw_index      (iss_sw_index),
+      .event_a_ready     (event_a_ready),
+      .event_b_ready     (event_b_ready)
   );
 
   // Issue into stage 1
-  wire [FR_EV_W-1:0] iss_ev = iss_port ? ev_b_data : ev_a_data;
-  wire iss_valid = iss_frame || iss_sw || iss_exp;
+  wire [FR_EVENT_W-1:0] iss_event = iss_port ? event_b_data : event_a_data;
+  wire iss_valid = iss_frame || iss_sw || iss_expiry;
 
   reg rcvy_s1_port_q;
   reg rcvy_s1_hit_q;
   reg [FR_EPOCH_W-1:0] rcvy_s1_epoch_q;
   reg rcvy_s1_tagged_q;
-  reg rcvy_s1_enc_err_q;
+  reg rcvy_s1_encoding_err_q;
   reg [FR_SEQ_W-1:0] rcvy_s1_seq_q;
   reg [FR_SW_OP_W-1:0] rcvy_s1_op_q;
   reg [FR_RC_INDEX_W-1:0] rcvy_s1_index_q;
@@ -155,7 +155,7 @@ module mms_frer_rcvy (
       rcvy_s1_hit_q <= 1'b0;
       rcvy_s1_epoch_q <= {FR_EPOCH_W{1'b0}};
       rcvy_s1_tagged_q <= 1'b0;
-      rcvy_s1_enc_err_q <= 1'b0;
+      rcvy_s1_encoding_err_q <= 1'b0;
       rcvy_s1_seq_q <= {FR_SEQ_W{1'b0}};
       rcvy_s1_op_q <= FR_SW_READ;
       rcvy_s1_index_q <= {FR_RC_INDEX_W{1'b0}};
@@ -163,24 +163,24 @@ module mms_frer_rcvy (
       rcvy_s1_valid_q <= iss_valid;
       if (iss_frame) begin
         rcvy_s1_kind_q <= KIND_FRAME;
-        rcvy_s1_lock_q <= iss_ev[FR_EV_HIT] && !iss_ev[FR_EV_ENC_ERR];
-        rcvy_s1_stream_q <= iss_ev[FR_EV_STREAM_LSB+:FR_STREAM_W];
+        rcvy_s1_lock_q <= iss_event[FR_EVENT_HIT] && !iss_event[FR_EVENT_ENCODING_ERR];
+        rcvy_s1_stream_q <= iss_event[FR_EVENT_STREAM_LSB+:FR_STREAM_W];
         rcvy_s1_port_q <= iss_port;
-        rcvy_s1_hit_q <= iss_ev[FR_EV_HIT];
-        rcvy_s1_epoch_q <= iss_ev[FR_EV_EPOCH_LSB+:FR_EPOCH_W];
-        rcvy_s1_tagged_q <= iss_ev[FR_EV_TAGGED];
-        rcvy_s1_enc_err_q <= iss_ev[FR_EV_ENC_ERR];
-        rcvy_s1_seq_q <= iss_ev[FR_EV_SEQ_LSB+:FR_SEQ_W];
+        rcvy_s1_hit_q <= iss_event[FR_EVENT_HIT];
+        rcvy_s1_epoch_q <= iss_event[FR_EVENT_EPOCH_LSB+:FR_EPOCH_W];
+        rcvy_s1_tagged_q <= iss_event[FR_EVENT_TAGGED];
+        rcvy_s1_encoding_err_q <= iss_event[FR_EVENT_ENCODING_ERR];
+        rcvy_s1_seq_q <= iss_event[FR_EVENT_SEQ_LSB+:FR_SEQ_W];
       end else if (iss_sw) begin
         rcvy_s1_kind_q <= KIND_SW;
         rcvy_s1_lock_q <= 1'b1;
         rcvy_s1_stream_q <= iss_sw_stream;
         rcvy_s1_op_q <= iss_sw_op;
         rcvy_s1_index_q <= iss_sw_index;
-      end else if (iss_exp) begin
-        rcvy_s1_kind_q   <= KIND_EXP;
+      end else if (iss_expiry) begin
+        rcvy_s1_kind_q   <= KIND_EXPIRY;
         rcvy_s1_lock_q   <= 1'b1;
-        rcvy_s1_stream_q <= iss_exp_stream;
+        rcvy_s1_stream_q <= iss_expiry_stream;
       end
     end
   end
@@ -217,7 +217,7 @@ module mms_frer_rcvy (
   reg rcvy_s2_matched_q;
   reg [FR_EPOCH_W-1:0] rcvy_s2_table_epoch_q;
   reg rcvy_s2_tagged_q;
-  reg rcvy_s2_enc_err_q;
+  reg rcvy_s2_encoding_err_q;
   reg [FR_SEQ_W-1:0] rcvy_s2_seq_q;
   reg [FR_SW_OP_W-1:0] rcvy_s2_op_q;
   reg [FR_RC_INDEX_W-1:0] rcvy_s2_index_q;
@@ -243,7 +243,7 @@ module mms_frer_rcvy (
       rcvy_s2_matched_q <= 1'b0;
       rcvy_s2_table_epoch_q <= {FR_EPOCH_W{1'b0}};
       rcvy_s2_tagged_q <= 1'b0;
-      rcvy_s2_enc_err_q <= 1'b0;
+      rcvy_s2_encoding_err_q <= 1'b0;
       rcvy_s2_seq_q <= {FR_SEQ_W{1'b0}};
       rcvy_s2_op_q <= FR_SW_READ;
       rcvy_s2_index_q <= {FR_RC_INDEX_W{1'b0}};
@@ -268,7 +268,7 @@ module mms_frer_rcvy (
         rcvy_s2_matched_q <= rcvy_s1_hit_q && (rcvy_s1_epoch_q == s1_table_epoch);
         rcvy_s2_table_epoch_q <= s1_table_epoch;
         rcvy_s2_tagged_q <= rcvy_s1_tagged_q;
-        rcvy_s2_enc_err_q <= rcvy_s1_enc_err_q;
+        rcvy_s2_encoding_err_q <= rcvy_s1_encoding_err_q;
         rcvy_s2_seq_q <= rcvy_s1_seq_q;
         rcvy_s2_op_q <= rcvy_s1_op_q;
         rcvy_s2_index_q <= rcvy_s1_index_q;
@@ -333,7 +333,7 @@ module mms_frer_rcvy (
       KIND_FRAME: begin
         if (!rcvy_s2_matched_q) begin
           s2_pass = 1'b1;
-        end else if (rcvy_s2_enc_err_q) begin
+        end else if (rcvy_s2_encoding_err_q) begin
           s2_pass = 1'b0;
         end else if (!rcvy_s2_tagged_q) begin
           s2_write = 1'b1;
@@ -372,7 +372,7 @@ module mms_frer_rcvy (
           s2_inc[FR_RC_ROGUE] = 1'b1;
         end
       end
-      KIND_EXP: begin
+      KIND_EXPIRY: begin
         if (tmr_due[rcvy_s2_stream_q]) begin
           s2_write = 1'b1;
           s2_disarm = 1'b1;
@@ -399,7 +399,7 @@ module mms_frer_rcvy (
   reg rcvy_s3_port_q;
   reg rcvy_s3_pass_q;
   reg rcvy_s3_matched_q;
-  reg rcvy_s3_enc_err_q;
+  reg rcvy_s3_encoding_err_q;
   reg rcvy_s3_write_q;
   reg rcvy_s3_reload_q;
   reg rcvy_s3_disarm_q;
@@ -423,7 +423,7 @@ module mms_frer_rcvy (
       rcvy_s3_port_q <= 1'b0;
       rcvy_s3_pass_q <= 1'b0;
       rcvy_s3_matched_q <= 1'b0;
-      rcvy_s3_enc_err_q <= 1'b0;
+      rcvy_s3_encoding_err_q <= 1'b0;
       rcvy_s3_write_q <= 1'b0;
       rcvy_s3_reload_q <= 1'b0;
       rcvy_s3_disarm_q <= 1'b0;
@@ -446,7 +446,7 @@ module mms_frer_rcvy (
         rcvy_s3_port_q <= rcvy_s2_port_q;
         rcvy_s3_pass_q <= s2_pass;
         rcvy_s3_matched_q <= rcvy_s2_matched_q;
-        rcvy_s3_enc_err_q <= rcvy_s2_matched_q && rcvy_s2_enc_err_q;
+        rcvy_s3_encoding_err_q <= rcvy_s2_matched_q && rcvy_s2_encoding_err_q;
         rcvy_s3_write_q <= s2_write;
         rcvy_s3_reload_q <= s2_reload;
         rcvy_s3_disarm_q <= s2_disarm;
@@ -491,7 +491,7 @@ module mms_frer_rcvy (
   genvar stream;
   generate
     for (stream = 0; stream < FR_STREAMS; stream = stream + 1) begin : g_record
-      wire install = inst_valid && (inst_stream == stream);
+      wire install = install_valid && (install_stream == stream);
       wire write = s3_write && (rcvy_s3_stream_q == stream);
 
       always @(posedge clk or negedge rst_n) begin
@@ -526,8 +526,8 @@ module mms_frer_rcvy (
       .reload_ticks    (rcvy_s3_reload_ticks_q),
       .disarm_valid    (s3_write && rcvy_s3_disarm_q),
       .disarm_stream   (rcvy_s3_stream_q),
-      .inst_valid      (inst_valid),
-      .inst_stream     (inst_stream),
+      .install_valid   (install_valid),
+      .install_stream  (install_stream),
       .tmr_due         (tmr_due)
   );
 
@@ -539,44 +539,44 @@ module mms_frer_rcvy (
   wire [(FR_RC_NUM+1)*FR_CNT_W-1:0] read_words = {state_word, s3_cnt};
   wire [FR_CNT_W-1:0] read_word = read_words[rcvy_s3_index_q*FR_CNT_W+:FR_CNT_W];
 
-  reg rcvy_dec_valid_q;
-  reg rcvy_dec_port_q;
-  reg rcvy_dec_pass_q;
-  reg rcvy_dec_matched_q;
-  reg rcvy_dec_enc_err_q;
+  reg rcvy_decision_valid_q;
+  reg rcvy_decision_port_q;
+  reg rcvy_decision_pass_q;
+  reg rcvy_decision_matched_q;
+  reg rcvy_decision_encoding_err_q;
   reg [FR_CNT_W-1:0] rcvy_sw_rdata_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rcvy_dec_valid_q <= 1'b0;
-      rcvy_dec_port_q <= 1'b0;
-      rcvy_dec_pass_q <= 1'b0;
-      rcvy_dec_matched_q <= 1'b0;
-      rcvy_dec_enc_err_q <= 1'b0;
+      rcvy_decision_valid_q <= 1'b0;
+      rcvy_decision_port_q <= 1'b0;
+      rcvy_decision_pass_q <= 1'b0;
+      rcvy_decision_matched_q <= 1'b0;
+      rcvy_decision_encoding_err_q <= 1'b0;
       rcvy_sw_done_q <= 1'b0;
       rcvy_sw_rdata_q <= {FR_CNT_W{1'b0}};
     end else begin
-      rcvy_dec_valid_q <= rcvy_s3_valid_q && (rcvy_s3_kind_q == KIND_FRAME);
-      rcvy_dec_port_q <= rcvy_s3_port_q;
-      rcvy_dec_pass_q <= rcvy_s3_pass_q;
-      rcvy_dec_matched_q <= rcvy_s3_matched_q;
-      rcvy_dec_enc_err_q <= rcvy_s3_enc_err_q;
+      rcvy_decision_valid_q <= rcvy_s3_valid_q && (rcvy_s3_kind_q == KIND_FRAME);
+      rcvy_decision_port_q <= rcvy_s3_port_q;
+      rcvy_decision_pass_q <= rcvy_s3_pass_q;
+      rcvy_decision_matched_q <= rcvy_s3_matched_q;
+      rcvy_decision_encoding_err_q <= rcvy_s3_encoding_err_q;
       rcvy_sw_done_q <= rcvy_s3_valid_q && (rcvy_s3_kind_q == KIND_SW);
       rcvy_sw_rdata_q <= (rcvy_s3_valid_q && rcvy_s3_read_q) ? read_word : {FR_CNT_W{1'b0}};
     end
   end
 
-  assign dec_valid = rcvy_dec_valid_q;
-  assign dec_port = rcvy_dec_port_q;
-  assign dec_pass = rcvy_dec_pass_q;
-  assign dec_matched = rcvy_dec_matched_q;
-  assign dec_enc_err = rcvy_dec_enc_err_q;
+  assign decision_valid = rcvy_decision_valid_q;
+  assign decision_port = rcvy_decision_port_q;
+  assign decision_pass = rcvy_decision_pass_q;
+  assign decision_matched = rcvy_decision_matched_q;
+  assign decision_encoding_err = rcvy_decision_encoding_err_q;
   assign sw_done = rcvy_sw_done_q;
   assign sw_rdata = rcvy_sw_rdata_q;
 
   // Port widths are written out above and must follow the header
   generate
-    if ((FR_EV_W != 25) || (FR_STREAMS * FR_EPOCH_W != 32) || (FR_STREAM_W != 4) ||
+    if ((FR_EVENT_W != 25) || (FR_STREAMS * FR_EPOCH_W != 32) || (FR_STREAM_W != 4) ||
         (FR_STREAMS * FR_HIST_LEN_W != 96) || (FR_STREAMS * FR_TICKS_W != 256) ||
         (FR_STREAMS != 16) || (FR_TICK_CYCLES_W != 20) || (FR_SW_OP_W != 2) ||
         (FR_RC_INDEX_W != 3) || (FR_CNT_W != 32)) begin : g_width_check

@@ -8,14 +8,14 @@ module mms_frer_rcvy_issue (
     input  wire        clk,
     input  wire        rst_n,
     // frame events
-    input  wire        ev_a_push,
-    input  wire        ev_a_valid,
-    input  wire        ev_a_lock,
-    input  wire [ 3:0] ev_a_stream,
-    input  wire        ev_b_push,
-    input  wire        ev_b_valid,
-    input  wire        ev_b_lock,
-    input  wire [ 3:0] ev_b_stream,
+    input  wire        event_a_push,
+    input  wire        event_a_valid,
+    input  wire        event_a_lock,
+    input  wire [ 3:0] event_a_stream,
+    input  wire        event_b_push,
+    input  wire        event_b_valid,
+    input  wire        event_b_lock,
+    input  wire [ 3:0] event_b_stream,
     // APB event
     input  wire        sw_valid,
     input  wire [ 1:0] sw_op,
@@ -24,8 +24,8 @@ module mms_frer_rcvy_issue (
     input  wire        sw_done,
     // timer expiries
     input  wire [15:0] tmr_due,
-    input  wire        exp_done,
-    input  wire [ 3:0] exp_done_stream,
+    input  wire        expiry_done,
+    input  wire [ 3:0] expiry_done_stream,
     // streams held in stages 1 and 2
     input  wire        s1_lock,
     input  wire [ 3:0] s1_stream,
@@ -35,13 +35,13 @@ module mms_frer_rcvy_issue (
     output wire        iss_frame,
     output wire        iss_port,
     output wire        iss_sw,
-    output wire        iss_exp,
-    output wire [ 3:0] iss_exp_stream,
+    output wire        iss_expiry,
+    output wire [ 3:0] iss_expiry_stream,
     output wire [ 1:0] iss_sw_op,
     output wire [ 3:0] iss_sw_stream,
     output wire [ 2:0] iss_sw_index,
-    output wire        ev_a_ready,
-    output wire        ev_b_ready
+    output wire        event_a_ready,
+    output wire        event_b_ready
 );
 
   // The shared header holds definitions for every unit, most unused here
@@ -52,31 +52,33 @@ module mms_frer_rcvy_issue (
   // Waiting list: expiry of stream i at index i, the APB event last
   localparam integer WAITERS = FR_STREAMS + 1;
   localparam integer WAIT_SW = FR_STREAMS;
-  localparam integer COQ_PTR_W = FR_ORDER_IDX_W + 1;
-  localparam [COQ_PTR_W-1:0] COQ_ONE = {{(COQ_PTR_W - 1) {1'b0}}, 1'b1};
+  localparam integer CLOSE_ORDER_PTR_W = FR_ORDER_IDX_W + 1;
+  localparam [CLOSE_ORDER_PTR_W-1:0] CLOSE_ORDER_ONE = {{(CLOSE_ORDER_PTR_W - 1) {1'b0}}, 1'b1};
   localparam [1:0] SLOT_RESERVED = 2'd3;
   localparam PORT_B = 1'b1;
 
   // Close-order queue
-  reg  [FR_ORDER_DEPTH-1:0] iss_coq_bits_q;
-  reg  [     COQ_PTR_W-1:0] iss_coq_wr_q;
-  reg  [     COQ_PTR_W-1:0] iss_coq_rd_q;
+  reg [FR_ORDER_DEPTH-1:0] iss_close_order_bits_q;
+  reg [CLOSE_ORDER_PTR_W-1:0] iss_close_order_wr_q;
+  reg [CLOSE_ORDER_PTR_W-1:0] iss_close_order_rd_q;
 
-  wire [     COQ_PTR_W-1:0] coq_wr_b = iss_coq_wr_q + {{(COQ_PTR_W - 1) {1'b0}}, ev_a_push};
-  wire [     COQ_PTR_W-1:0] coq_wr_next = coq_wr_b + {{(COQ_PTR_W - 1) {1'b0}}, ev_b_push};
-  wire                      coq_empty = iss_coq_wr_q == iss_coq_rd_q;
-  wire                      coq_head = iss_coq_bits_q[iss_coq_rd_q[FR_ORDER_IDX_W-1:0]];
+  wire [CLOSE_ORDER_PTR_W-1:0] close_order_wr_b = iss_close_order_wr_q +
+      {{(CLOSE_ORDER_PTR_W - 1) {1'b0}}, event_a_push};
+  wire [CLOSE_ORDER_PTR_W-1:0] close_order_wr_next = close_order_wr_b +
+      {{(CLOSE_ORDER_PTR_W - 1) {1'b0}}, event_b_push};
+  wire close_order_empty = iss_close_order_wr_q == iss_close_order_rd_q;
+  wire close_order_head = iss_close_order_bits_q[iss_close_order_rd_q[FR_ORDER_IDX_W-1:0]];
 
   genvar slot;
   generate
-    for (slot = 0; slot < FR_ORDER_DEPTH; slot = slot + 1) begin : g_coq
+    for (slot = 0; slot < FR_ORDER_DEPTH; slot = slot + 1) begin : g_close_order
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          iss_coq_bits_q[slot] <= 1'b0;
-        end else if (ev_a_push && (iss_coq_wr_q[FR_ORDER_IDX_W-1:0] == slot)) begin
-          iss_coq_bits_q[slot] <= 1'b0;
-        end else if (ev_b_push && (coq_wr_b[FR_ORDER_IDX_W-1:0] == slot)) begin
-          iss_coq_bits_q[slot] <= 1'b1;
+          iss_close_order_bits_q[slot] <= 1'b0;
+        end else if (event_a_push && (iss_close_order_wr_q[FR_ORDER_IDX_W-1:0] == slot)) begin
+          iss_close_order_bits_q[slot] <= 1'b0;
+        end else if (event_b_push && (close_order_wr_b[FR_ORDER_IDX_W-1:0] == slot)) begin
+          iss_close_order_bits_q[slot] <= 1'b1;
         end
       end
     end
@@ -84,11 +86,11 @@ module mms_frer_rcvy_issue (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      iss_coq_wr_q <= {COQ_PTR_W{1'b0}};
-      iss_coq_rd_q <= {COQ_PTR_W{1'b0}};
+      iss_close_order_wr_q <= {CLOSE_ORDER_PTR_W{1'b0}};
+      iss_close_order_rd_q <= {CLOSE_ORDER_PTR_W{1'b0}};
     end else begin
-      iss_coq_wr_q <= coq_wr_next;
-      if (iss_frame) iss_coq_rd_q <= iss_coq_rd_q + COQ_ONE;
+      iss_close_order_wr_q <= close_order_wr_next;
+      if (iss_frame) iss_close_order_rd_q <= iss_close_order_rd_q + CLOSE_ORDER_ONE;
     end
   end
 
@@ -125,22 +127,22 @@ module mms_frer_rcvy_issue (
   wire [FR_STREAMS-1:0] lock_s2 = s2_lock ? ({{(FR_STREAMS - 1) {1'b0}}, 1'b1} << s2_stream) :
       {FR_STREAMS{1'b0}};
   wire [FR_STREAMS-1:0] lock_streams = lock_s1 | lock_s2;
-  wire a_blocked = ev_a_lock && lock_streams[ev_a_stream];
-  wire b_blocked = ev_b_lock && lock_streams[ev_b_stream];
+  wire a_blocked = event_a_lock && lock_streams[event_a_stream];
+  wire b_blocked = event_b_lock && lock_streams[event_b_stream];
   wire sw_blocked = lock_streams[iss_sw_stream_q];
   wire [WAITERS-1:0] blocked = {sw_blocked, lock_streams};
 
   // Frame event at the head
-  wire frame_ok = !coq_empty &&
-      ((coq_head == PORT_B) ? (ev_b_valid && !b_blocked) : (ev_a_valid && !a_blocked));
+  wire frame_ok = !close_order_empty && ((close_order_head == PORT_B) ?
+      (event_b_valid && !b_blocked) : (event_a_valid && !a_blocked));
 
   // Waiting non-frame events
-  reg [FR_STREAMS-1:0] iss_exp_wait_q;
-  reg [FR_STREAMS-1:0] iss_exp_busy_q;
+  reg [FR_STREAMS-1:0] iss_expiry_wait_q;
+  reg [FR_STREAMS-1:0] iss_expiry_busy_q;
 
-  wire [FR_STREAMS-1:0] exp_arrive = tmr_due & ~iss_exp_wait_q & ~iss_exp_busy_q;
-  wire [WAITERS-1:0] arrive = {sw_arrive, exp_arrive};
-  wire [WAITERS-1:0] waiting = {iss_sw_wait_q, iss_exp_wait_q};
+  wire [FR_STREAMS-1:0] expiry_arrive = tmr_due & ~iss_expiry_wait_q & ~iss_expiry_busy_q;
+  wire [WAITERS-1:0] arrive = {sw_arrive, expiry_arrive};
+  wire [WAITERS-1:0] waiting = {iss_sw_wait_q, iss_expiry_wait_q};
 
   // Age matrix. Bit (i, j) with i < j is set when i is older than j. Events
   // that arrive together are ordered by index, so the APB event comes after
@@ -185,7 +187,7 @@ module mms_frer_rcvy_issue (
   endfunction
 
   wire [WAITERS-1:0] oldest_all = oldest(waiting, older);
-  wire [WAITERS-1:0] oldest_free_exp = oldest({1'b0, iss_exp_wait_q & ~lock_streams}, older);
+  wire [WAITERS-1:0] oldest_free_expiry = oldest({1'b0, iss_expiry_wait_q & ~lock_streams}, older);
 
   // Reserved slot, with priority kept while its event is interlocked
   reg [1:0] iss_slot_q;
@@ -193,27 +195,27 @@ module mms_frer_rcvy_issue (
   reg [WAITERS-1:0] iss_held_event_q;
 
   wire slot_reserved = iss_slot_q == SLOT_RESERVED;
-  wire [WAITERS-1:0] prio_event = iss_held_q ? iss_held_event_q :
+  wire [WAITERS-1:0] priority_event = iss_held_q ? iss_held_event_q :
       slot_reserved ? oldest_all : {WAITERS{1'b0}};
-  wire prio_go = |(prio_event & ~blocked);
+  wire priority_go = |(priority_event & ~blocked);
 
   // Normal order: frame head, command, oldest free expiry, counter read
   wire sw_ok = iss_sw_wait_q && !sw_blocked;
   wire cmd_ok = sw_ok && !sw_read;
-  wire exp_ok = |oldest_free_exp;
+  wire expiry_ok = |oldest_free_expiry;
   wire read_ok = sw_ok && sw_read;
 
-  assign iss_frame = !prio_go && frame_ok;
-  assign iss_port  = coq_head;
-  wire normal_sw = !prio_go && !frame_ok && (cmd_ok || (!exp_ok && read_ok));
-  wire normal_exp = !prio_go && !frame_ok && !cmd_ok && exp_ok;
+  assign iss_frame = !priority_go && frame_ok;
+  assign iss_port  = close_order_head;
+  wire normal_sw = !priority_go && !frame_ok && (cmd_ok || (!expiry_ok && read_ok));
+  wire normal_expiry = !priority_go && !frame_ok && !cmd_ok && expiry_ok;
 
-  wire [WAITERS-1:0] issue_event = prio_go ? prio_event :
+  wire [WAITERS-1:0] issue_event = priority_go ? priority_event :
       normal_sw ? {1'b1, {FR_STREAMS{1'b0}}} :
-      normal_exp ? oldest_free_exp : {WAITERS{1'b0}};
+      normal_expiry ? oldest_free_expiry : {WAITERS{1'b0}};
 
-  assign iss_sw  = issue_event[WAIT_SW];
-  assign iss_exp = |issue_event[FR_STREAMS-1:0];
+  assign iss_sw = issue_event[WAIT_SW];
+  assign iss_expiry = |issue_event[FR_STREAMS-1:0];
 
   // Stream of the issued expiry
   function [FR_STREAM_W-1:0] encode;
@@ -227,27 +229,27 @@ module mms_frer_rcvy_issue (
     end
   endfunction
 
-  assign iss_exp_stream = encode(issue_event[FR_STREAMS-1:0]);
+  assign iss_expiry_stream = encode(issue_event[FR_STREAMS-1:0]);
 
-  assign ev_a_ready = iss_frame && (coq_head != PORT_B);
-  assign ev_b_ready = iss_frame && (coq_head == PORT_B);
+  assign event_a_ready = iss_frame && (close_order_head != PORT_B);
+  assign event_b_ready = iss_frame && (close_order_head == PORT_B);
 
   // Waiting and busy flags. An expiry stays busy until its stage 3 so that
   // the still-due timer does not raise it a second time.
-  wire [FR_STREAMS-1:0] exp_done_streams = exp_done ?
-      ({{(FR_STREAMS - 1) {1'b0}}, 1'b1} << exp_done_stream) : {FR_STREAMS{1'b0}};
+  wire [FR_STREAMS-1:0] expiry_done_streams = expiry_done ?
+      ({{(FR_STREAMS - 1) {1'b0}}, 1'b1} << expiry_done_stream) : {FR_STREAMS{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      iss_exp_wait_q <= {FR_STREAMS{1'b0}};
-      iss_exp_busy_q <= {FR_STREAMS{1'b0}};
-      iss_sw_wait_q  <= 1'b0;
-      iss_sw_busy_q  <= 1'b0;
+      iss_expiry_wait_q <= {FR_STREAMS{1'b0}};
+      iss_expiry_busy_q <= {FR_STREAMS{1'b0}};
+      iss_sw_wait_q <= 1'b0;
+      iss_sw_busy_q <= 1'b0;
     end else begin
-      iss_exp_wait_q <= (iss_exp_wait_q | exp_arrive) & ~issue_event[FR_STREAMS-1:0];
-      iss_exp_busy_q <= (iss_exp_busy_q | issue_event[FR_STREAMS-1:0]) & ~exp_done_streams;
-      iss_sw_wait_q  <= (iss_sw_wait_q || sw_arrive) && !iss_sw;
-      iss_sw_busy_q  <= (iss_sw_busy_q || iss_sw) && !sw_done;
+      iss_expiry_wait_q <= (iss_expiry_wait_q | expiry_arrive) & ~issue_event[FR_STREAMS-1:0];
+      iss_expiry_busy_q <= (iss_expiry_busy_q | issue_event[FR_STREAMS-1:0]) & ~expiry_done_streams;
+      iss_sw_wait_q <= (iss_sw_wait_q || sw_arrive) && !iss_sw;
+      iss_sw_busy_q <= (iss_sw_busy_q || iss_sw) && !sw_done;
     end
   end
 
@@ -258,7 +260,7 @@ module mms_frer_rcvy_issue (
       iss_held_event_q <= {WAITERS{1'b0}};
     end else begin
       iss_slot_q <= iss_slot_q + 2'd1;
-      if (prio_go) begin
+      if (priority_go) begin
         iss_held_q <= 1'b0;
       end else if (!iss_held_q && slot_reserved && (|oldest_all)) begin
         iss_held_q <= 1'b1;

@@ -12,8 +12,8 @@ module mms_frer_rcvy_timer (
     input  wire        disarm_valid,
     input  wire [ 3:0] disarm_stream,
     // recovery install strobe
-    input  wire        inst_valid,
-    input  wire [ 3:0] inst_stream,
+    input  wire        install_valid,
+    input  wire [ 3:0] install_stream,
     output wire [15:0] tmr_due
 );
 
@@ -52,7 +52,7 @@ module mms_frer_rcvy_timer (
     for (stream = 0; stream < FR_STREAMS; stream = stream + 1) begin : g_stream
       wire [FR_REMAIN_W-1:0] remain = tmr_remain_q[stream*FR_REMAIN_W+:FR_REMAIN_W];
       wire remain_zero = remain == {FR_REMAIN_W{1'b0}};
-      wire install = inst_valid && (inst_stream == stream);
+      wire install = install_valid && (install_stream == stream);
       wire reload = reload_valid && (reload_stream == stream);
       wire disarm = disarm_valid && (disarm_stream == stream);
 

@@ -30,8 +30,8 @@ module mms_frer_regs (
     output wire [ 255:0] cfg_reset_ticks,
     output wire [  15:0] cfg_take_no_seq,
     // table installs
-    output wire          rcv_inst,
-    output wire          gen_inst,
+    output wire          rcv_install,
+    output wire          gen_install,
     output wire [   3:0] inst_index,
     output wire          inst_valid,
     output wire [  60:0] inst_key,
@@ -59,11 +59,11 @@ module mms_frer_regs (
     input  wire          b_cnt_bad,
     input  wire          b_cnt_no_room,
     input  wire          b_cnt_oversize,
-    input  wire          dec_valid,
-    input  wire          dec_port,
-    input  wire          dec_pass,
-    input  wire          dec_matched,
-    input  wire          dec_enc_err,
+    input  wire          decision_valid,
+    input  wire          decision_port,
+    input  wire          decision_pass,
+    input  wire          decision_matched,
+    input  wire          decision_encoding_err,
     input  wire          gen_cnt_frame,
     input  wire          gen_cnt_abort,
     input  wire          gen_cnt_len_err,
@@ -118,8 +118,8 @@ module mms_frer_regs (
   // Port counter window of 32 word slots, the first FR_CNT_NUM mapped
   localparam integer CNT_INDEX_W = 5;
   localparam integer CNT_SLOTS = 1 << CNT_INDEX_W;
-  localparam integer CNT_WIN_W = WORD_ADDR_W - CNT_INDEX_W;
-  localparam [CNT_WIN_W-1:0] CNT_WIN = FR_REG_CNT_BASE[FR_APB_ADDR_W-1:CNT_INDEX_W+2];
+  localparam integer CNT_WINDOW_W = WORD_ADDR_W - CNT_INDEX_W;
+  localparam [CNT_WINDOW_W-1:0] CNT_WINDOW = FR_REG_CNT_BASE[FR_APB_ADDR_W-1:CNT_INDEX_W+2];
   localparam integer CNT_LAST_INDEX = FR_CNT_NUM - 1;
   localparam [CNT_INDEX_W-1:0] CNT_LAST = CNT_LAST_INDEX[CNT_INDEX_W-1:0];
 
@@ -139,8 +139,9 @@ module mms_frer_regs (
   localparam [SLOT_W-1:0] SLOT_GEN_SENT = 2'd3;
 
   // Recovery counter window of 128 words, eight per stream
-  localparam integer RCVY_WIN_W = 3;
-  localparam [RCVY_WIN_W-1:0] RCVY_WIN = FR_REG_RCVY_CNT[FR_APB_ADDR_W-1:FR_APB_ADDR_W-RCVY_WIN_W];
+  localparam integer RCVY_WINDOW_W = 3;
+  localparam [RCVY_WINDOW_W-1:0] RCVY_WINDOW =
+      FR_REG_RCVY_CNT[FR_APB_ADDR_W-1:FR_APB_ADDR_W-RCVY_WINDOW_W];
 
   // Staging field widths
   localparam integer DA_HI_W = 16;
@@ -157,7 +158,7 @@ module mms_frer_regs (
   wire [PAGE_W-1:0] bus_page = bus_waddr[WORD_ADDR_W-1:WORD_ADDR_W-PAGE_W];
   wire [SLOT_W-1:0] bus_slot = bus_waddr[SLOT_W-1:0];
   wire bus_stream = bus_page == STREAM_PAGE;
-  wire bus_rcvy_cnt = bus_waddr[WORD_ADDR_W-1:WORD_ADDR_W-RCVY_WIN_W] == RCVY_WIN;
+  wire bus_rcvy_cnt = bus_waddr[WORD_ADDR_W-1:WORD_ADDR_W-RCVY_WINDOW_W] == RCVY_WINDOW;
   wire bus_staging = (bus_waddr == WADDR_RCV_DA_HI) || (bus_waddr == WADDR_RCV_DA_LO) ||
       (bus_waddr == WADDR_RCV_VLAN) || (bus_waddr == WADDR_GEN_DA_HI) ||
       (bus_waddr == WADDR_GEN_DA_LO) || (bus_waddr == WADDR_GEN_VLAN);
@@ -213,7 +214,7 @@ module mms_frer_regs (
     hit_gen_da_lo_q <= bus_waddr == WADDR_GEN_DA_LO;
     hit_gen_vlan_q <= bus_waddr == WADDR_GEN_VLAN;
     hit_gen_install_q <= bus_waddr == WADDR_GEN_INSTALL;
-    hit_cnt_q          <= (bus_waddr[WORD_ADDR_W-1:CNT_INDEX_W] == CNT_WIN) &&
+    hit_cnt_q          <= (bus_waddr[WORD_ADDR_W-1:CNT_INDEX_W] == CNT_WINDOW) &&
         (bus_waddr[CNT_INDEX_W-1:0] <= CNT_LAST);
     hit_rcv_table_q <= (bus_page == RCV_TABLE_PAGE) && (bus_slot != SLOT_UNUSED);
     hit_gen_table_q <= (bus_page == GEN_TABLE_PAGE) && (bus_slot != SLOT_UNUSED);
@@ -256,25 +257,25 @@ module mms_frer_regs (
   wire setup_engine = psel && !penable && (setup_stream_cmd || setup_rcvy_read);
   wire engine_access = apb_write_q ? (hit_stream_cmd_q && !stream_cmd_bad) : hit_rcvy_cnt_q;
 
-  reg sw_req_q;
+  reg sw_request_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sw_req_q <= 1'b0;
+      sw_request_q <= 1'b0;
     end else if (sw_done) begin
-      sw_req_q <= 1'b0;
+      sw_request_q <= 1'b0;
     end else if (setup_engine || (apb_access && engine_access)) begin
-      sw_req_q <= 1'b1;
+      sw_request_q <= 1'b1;
     end
   end
 
-  assign sw_valid = sw_req_q;
+  assign sw_valid = sw_request_q;
   assign sw_op = !apb_write_q ? FR_SW_READ : apb_wdata_q[FR_SCMD_RESET] ? FR_SW_RESET : FR_SW_CLEAR;
   assign sw_stream = apb_write_q ? apb_wdata_q[FR_SCMD_STREAM_LSB+:FR_STREAM_W] : rcvy_stream;
   assign sw_index = rcvy_index;
 
   // APB response
-  wire              access_ready = !engine_access || !penable || (sw_req_q && sw_done);
+  wire              access_ready = !engine_access || !penable || (sw_request_q && sw_done);
   reg  [DATA_W-1:0] read_data;
 
   assign pready  = rst_n && access_ready;
@@ -366,8 +367,8 @@ module mms_frer_regs (
   wire [VLAN_W-1:0] inst_vlan = hit_gen_install_q ? gen_vlan_q : rcv_vlan_q;
   wire inst_vlan_present = inst_vlan[FR_VLAN_PRESENT-FR_VLAN_VID_LSB];
 
-  assign rcv_inst = write_ok && hit_rcv_install_q;
-  assign gen_inst = write_ok && hit_gen_install_q;
+  assign rcv_install = write_ok && hit_rcv_install_q;
+  assign gen_install = write_ok && hit_gen_install_q;
   assign inst_index = apb_wdata_q[FR_INSTALL_INDEX_LSB+:FR_STREAM_W];
   assign inst_valid = apb_wdata_q[FR_INSTALL_VALID];
   assign inst_key[FR_KEY_DA_LSB+:FR_DA_W] = hit_gen_install_q ? {gen_da_hi_q, gen_da_lo_q} :
@@ -416,22 +417,22 @@ module mms_frer_regs (
   // still count after the clear.
   wire [FR_CNT_NUM-1:0] cnt_event;
   reg [FR_CNT_NUM-1:0] cnt_event_q;
-  wire dec_a = dec_valid && !dec_port;
-  wire dec_b = dec_valid && dec_port;
-  wire dec_unmatched = dec_pass && !dec_matched;
+  wire decision_a = decision_valid && !decision_port;
+  wire decision_b = decision_valid && decision_port;
+  wire decision_unmatched = decision_pass && !decision_matched;
 
   assign cnt_event[FR_CNT_A_FRAMES] = a_cnt_frame;
   assign cnt_event[FR_CNT_A_BAD] = a_cnt_bad;
   assign cnt_event[FR_CNT_A_NO_ROOM] = a_cnt_no_room;
   assign cnt_event[FR_CNT_A_OVERSIZE] = a_cnt_oversize;
-  assign cnt_event[FR_CNT_A_ENC_ERR] = dec_a && dec_enc_err;
-  assign cnt_event[FR_CNT_A_UNMATCHED] = dec_a && dec_unmatched;
+  assign cnt_event[FR_CNT_A_ENC_ERR] = decision_a && decision_encoding_err;
+  assign cnt_event[FR_CNT_A_UNMATCHED] = decision_a && decision_unmatched;
   assign cnt_event[FR_CNT_B_FRAMES] = b_cnt_frame;
   assign cnt_event[FR_CNT_B_BAD] = b_cnt_bad;
   assign cnt_event[FR_CNT_B_NO_ROOM] = b_cnt_no_room;
   assign cnt_event[FR_CNT_B_OVERSIZE] = b_cnt_oversize;
-  assign cnt_event[FR_CNT_B_ENC_ERR] = dec_b && dec_enc_err;
-  assign cnt_event[FR_CNT_B_UNMATCHED] = dec_b && dec_unmatched;
+  assign cnt_event[FR_CNT_B_ENC_ERR] = decision_b && decision_encoding_err;
+  assign cnt_event[FR_CNT_B_UNMATCHED] = decision_b && decision_unmatched;
   assign cnt_event[FR_CNT_GEN_FRAMES] = gen_cnt_frame;
   assign cnt_event[FR_CNT_GEN_ABORT] = gen_cnt_abort;
   assign cnt_event[FR_CNT_GEN_LEN_ERR] = gen_cnt_len_err;
@@ -452,7 +453,7 @@ module mms_frer_regs (
 
   generate
     for (gi = 0; gi < FR_STREAMS; gi = gi + 1) begin : g_sent_event
-      assign sent_reset[gi] = gen_inst && (inst_index == gi);
+      assign sent_reset[gi] = gen_install && (inst_index == gi);
       assign sent_event[gi] = gen_cnt_sent_valid && (gen_cnt_sent_stream == gi) &&
           !sent_reset[gi] && !sent_reset_q[gi];
     end

@@ -44,7 +44,7 @@ module mms_frer_rep #(
   // Port widths are written out above and must follow the header
   generate
     if ((FR_STALL_W != 20) || (FR_DESC_PTR_W != 6) || (FR_DESC_IDX_W != 5) ||
-        (FR_GD_W != 41) || (FR_GEN_ROW_W != 9) || (FR_ROW_W != 64) || (FR_DATA_W != 32) ||
+        (FR_GEN_DESC_W != 41) || (FR_GEN_ROW_W != 9) || (FR_ROW_W != 64) || (FR_DATA_W != 32) ||
         (FR_KEEP_W != 4) || (FR_TX_TUSER_W != 16)) begin : g_width_check
       $error("mms_frer_rep: port widths differ from mms_frer_defs.vh");
     end
@@ -58,10 +58,10 @@ module mms_frer_rep #(
   localparam integer INFO_W = INFO_LEN_LSB + FR_LEN_W;
 
   // Queue entry {idx, next beat, beats left, info}
-  localparam integer ENT_LEFT_LSB = INFO_W;
-  localparam integer ENT_BP_LSB = ENT_LEFT_LSB + FR_GEN_BEAT_W;
-  localparam integer ENT_IDX_LSB = ENT_BP_LSB + FR_GEN_BEAT_W;
-  localparam integer ENT_W = ENT_IDX_LSB + FR_DESC_PTR_W;
+  localparam integer ENTRY_LEFT_LSB = INFO_W;
+  localparam integer ENTRY_BEAT_LSB = ENTRY_LEFT_LSB + FR_GEN_BEAT_W;
+  localparam integer ENTRY_IDX_LSB = ENTRY_BEAT_LSB + FR_GEN_BEAT_W;
+  localparam integer ENTRY_W = ENTRY_IDX_LSB + FR_DESC_PTR_W;
 
   // Beat entry {data, first, last, info}
   localparam integer BEAT_LAST = INFO_W;
@@ -94,12 +94,12 @@ module mms_frer_rep #(
   localparam [FR_STALL_W-1:0] STALL_MAX = {FR_STALL_W{1'b1}};
 
   // Prefetch and descriptor queue
-  reg [FR_DESC_PTR_W-1:0] rep_pf_ptr_q;
-  reg rep_q0_valid_q;
-  reg rep_q0_started_q;
-  reg [ENT_W-1:0] rep_q0_q;
-  reg rep_q1_valid_q;
-  reg [ENT_W-1:0] rep_q1_q;
+  reg [FR_DESC_PTR_W-1:0] rep_prefetch_ptr_q;
+  reg rep_front_valid_q;
+  reg rep_front_started_q;
+  reg [ENTRY_W-1:0] rep_front_q;
+  reg rep_back_valid_q;
+  reg [ENTRY_W-1:0] rep_back_q;
 
   // Read in flight
   reg rep_rd_valid_q;
@@ -115,14 +115,14 @@ module mms_frer_rep #(
   reg [FIFO_CNT_W-1:0] rep_fifo_count_q;
 
   // Formatter
-  reg rep_fmt_busy_q;
-  reg [STEP_W-1:0] rep_fmt_step_q;
-  reg rep_fmt_tag_q;
-  reg rep_fmt_vlan_q;
-  reg rep_fmt_done_q;
-  reg [FR_SEQ_W-1:0] rep_fmt_seq_q;
-  reg [15:0] rep_fmt_carry_q;
-  reg [FR_LEN_W-1:0] rep_fmt_remain_q;
+  reg rep_format_busy_q;
+  reg [STEP_W-1:0] rep_format_step_q;
+  reg rep_format_tag_q;
+  reg rep_format_vlan_q;
+  reg rep_format_done_q;
+  reg [FR_SEQ_W-1:0] rep_format_seq_q;
+  reg [15:0] rep_format_carry_q;
+  reg [FR_LEN_W-1:0] rep_format_remain_q;
 
   // Output register
   reg rep_out_valid_q;
@@ -132,7 +132,7 @@ module mms_frer_rep #(
   reg [FR_TX_TUSER_W-1:0] rep_out_user_q;
 
   // Discard mode and counters
-  reg rep_disc_q;
+  reg rep_discard_q;
   reg rep_flush_q;
   reg rep_flush_open_q;
   reg [FR_DESC_PTR_W-1:0] rep_skip_end_q;
@@ -142,134 +142,137 @@ module mms_frer_rep #(
   reg rep_cnt_skip_q;
 
   // Fields of the two queue entries
-  wire [FR_GEN_BEAT_W-1:0] q0_bp = rep_q0_q[ENT_BP_LSB+:FR_GEN_BEAT_W];
-  wire [FR_GEN_BEAT_W-1:0] q0_left = rep_q0_q[ENT_LEFT_LSB+:FR_GEN_BEAT_W];
-  wire [FR_DESC_PTR_W-1:0] q0_idx = rep_q0_q[ENT_IDX_LSB+:FR_DESC_PTR_W];
-  wire [FR_GEN_BEAT_W-1:0] q1_bp = rep_q1_q[ENT_BP_LSB+:FR_GEN_BEAT_W];
-  wire [FR_GEN_BEAT_W-1:0] q1_left = rep_q1_q[ENT_LEFT_LSB+:FR_GEN_BEAT_W];
-  wire [FR_DESC_PTR_W-1:0] q1_idx = rep_q1_q[ENT_IDX_LSB+:FR_DESC_PTR_W];
-  wire q0_odd = q0_bp[0];
-  wire q0_left_one = q0_left == BEATS_ONE;
-  wire q0_left_two = q0_left == BEATS_TWO;
-  wire q1_left_one = q1_left == BEATS_ONE;
+  wire [FR_GEN_BEAT_W-1:0] front_beat = rep_front_q[ENTRY_BEAT_LSB+:FR_GEN_BEAT_W];
+  wire [FR_GEN_BEAT_W-1:0] front_left = rep_front_q[ENTRY_LEFT_LSB+:FR_GEN_BEAT_W];
+  wire [FR_DESC_PTR_W-1:0] front_idx = rep_front_q[ENTRY_IDX_LSB+:FR_DESC_PTR_W];
+  wire [FR_GEN_BEAT_W-1:0] back_beat = rep_back_q[ENTRY_BEAT_LSB+:FR_GEN_BEAT_W];
+  wire [FR_GEN_BEAT_W-1:0] back_left = rep_back_q[ENTRY_LEFT_LSB+:FR_GEN_BEAT_W];
+  wire [FR_DESC_PTR_W-1:0] back_idx = rep_back_q[ENTRY_IDX_LSB+:FR_DESC_PTR_W];
+  wire front_odd = front_beat[0];
+  wire front_left_one = front_left == BEATS_ONE;
+  wire front_left_two = front_left == BEATS_TWO;
+  wire back_left_one = back_left == BEATS_ONE;
 
   // Frames next to each other in the queue are next to each other in the
   // buffer, so a frame ending in a low half shares its row with the next
-  wire q1_adjacent = rep_q1_valid_q && (q1_idx == q0_idx + DESC_ONE);
+  wire back_adjacent = rep_back_valid_q && (back_idx == front_idx + DESC_ONE);
 
   // Fetch, one row in each of our read slots
   wire fifo_empty = rep_fifo_count_q == {FIFO_CNT_W{1'b0}};
   wire fifo_room = rep_fifo_count_q <= FIFO_ROOM_MAX;
-  wire skipping = rep_disc_q || rep_flush_q;
-  wire fetch_go = !skipping && rd_slot_mine && rep_q0_valid_q && fifo_room;
-  wire fetch_pair = !q0_odd && !q0_left_one;
-  wire fetch_next = !q0_odd && q0_left_one && q1_adjacent;
+  wire skipping = rep_discard_q || rep_flush_q;
+  wire fetch_go = !skipping && rd_slot_mine && rep_front_valid_q && fifo_room;
+  wire fetch_pair = !front_odd && !front_left_one;
+  wire fetch_next = !front_odd && front_left_one && back_adjacent;
   wire [FR_GEN_BEAT_W-1:0] fetch_beats = fetch_pair ? BEATS_TWO : BEATS_ONE;
-  wire q0_done = fetch_go && (q0_left_one || (fetch_pair && q0_left_two));
-  wire q1_done = fetch_go && fetch_next && q1_left_one;
+  wire front_done = fetch_go && (front_left_one || (fetch_pair && front_left_two));
+  wire back_done = fetch_go && fetch_next && back_left_one;
 
   // Discard mode: skip the queue head once the FIFO is drained. After the
   // exit we keep skipping up to the tail seen in the cycle after it, so that
   // every frame committed up to the exit edge is skipped, however many were
   // queued behind the stalled beat.
-  wire disc_exit;
-  wire skip_go = skipping && fifo_empty && !rep_rd_valid_q && rep_q0_valid_q;
+  wire discard_exit;
+  wire skip_go = skipping && fifo_empty && !rep_rd_valid_q && rep_front_valid_q;
   wire flush_hold = rep_flush_q && !rep_flush_open_q;
-  wire [FR_DESC_PTR_W-1:0] pf_limit = flush_hold ? rep_skip_end_q : desc_tail;
-  wire flush_done = (rep_pf_ptr_q == pf_limit) && !rep_q0_valid_q;
-  wire pop_first = q0_done || skip_go;
-  wire pop_second = q1_done;
+  wire [FR_DESC_PTR_W-1:0] prefetch_limit = flush_hold ? rep_skip_end_q : desc_tail;
+  wire flush_done = (rep_prefetch_ptr_q == prefetch_limit) && !rep_front_valid_q;
+  wire pop_front = front_done || skip_go;
+  wire pop_back = back_done;
 
   // Prefetch, one descriptor per cycle while the queue has room
-  wire q0_kept = pop_second ? 1'b0 : (pop_first ? rep_q1_valid_q : rep_q0_valid_q);
-  wire q1_kept = pop_first ? 1'b0 : rep_q1_valid_q;
-  wire pf_go = (rep_pf_ptr_q != pf_limit) && !q1_kept;
-  wire pf_mine = desc_rd_data[FR_GD_MASK_LSB+PORT];
-  wire pf_push = pf_go && pf_mine;
-  wire [FR_LEN_W-1:0] pf_len = desc_rd_data[FR_GD_LEN_LSB+:FR_LEN_W];
-  wire [FR_GEN_BEAT_W-1:0] pf_beats = {1'b0, pf_len[FR_LEN_W-1:2]} +
-      {{(FR_GEN_BEAT_W - 1) {1'b0}}, pf_len[1:0] != 2'b00};
-  wire [ENT_W-1:0] pf_entry;
+  wire front_kept = pop_back ? 1'b0 : (pop_front ? rep_back_valid_q : rep_front_valid_q);
+  wire back_kept = pop_front ? 1'b0 : rep_back_valid_q;
+  wire prefetch_go = (rep_prefetch_ptr_q != prefetch_limit) && !back_kept;
+  wire prefetch_mine = desc_rd_data[FR_GEN_DESC_MASK_LSB+PORT];
+  wire prefetch_push = prefetch_go && prefetch_mine;
+  wire [FR_LEN_W-1:0] prefetch_len = desc_rd_data[FR_GEN_DESC_LEN_LSB+:FR_LEN_W];
+  wire [FR_GEN_BEAT_W-1:0] prefetch_beats = {1'b0, prefetch_len[FR_LEN_W-1:2]} +
+      {{(FR_GEN_BEAT_W - 1) {1'b0}}, prefetch_len[1:0] != 2'b00};
+  wire [ENTRY_W-1:0] prefetch_entry;
 
-  assign pf_entry[ENT_IDX_LSB+:FR_DESC_PTR_W] = rep_pf_ptr_q;
-  assign pf_entry[ENT_BP_LSB+:FR_GEN_BEAT_W] = desc_rd_data[FR_GD_START_LSB+:FR_GEN_BEAT_W];
-  assign pf_entry[ENT_LEFT_LSB+:FR_GEN_BEAT_W] = pf_beats;
-  assign pf_entry[INFO_LEN_LSB+:FR_LEN_W] = pf_len;
-  assign pf_entry[INFO_SEQ_LSB+:FR_SEQ_W] = desc_rd_data[FR_GD_SEQ_LSB+:FR_SEQ_W];
-  assign pf_entry[INFO_TAG] = desc_rd_data[FR_GD_TAG];
-  assign pf_entry[INFO_VLAN] = desc_rd_data[FR_GD_VLAN];
+  assign prefetch_entry[ENTRY_IDX_LSB+:FR_DESC_PTR_W] = rep_prefetch_ptr_q;
+  assign prefetch_entry[ENTRY_BEAT_LSB+:FR_GEN_BEAT_W] =
+      desc_rd_data[FR_GEN_DESC_START_LSB+:FR_GEN_BEAT_W];
+  assign prefetch_entry[ENTRY_LEFT_LSB+:FR_GEN_BEAT_W] = prefetch_beats;
+  assign prefetch_entry[INFO_LEN_LSB+:FR_LEN_W] = prefetch_len;
+  assign prefetch_entry[INFO_SEQ_LSB+:FR_SEQ_W] = desc_rd_data[FR_GEN_DESC_SEQ_LSB+:FR_SEQ_W];
+  assign prefetch_entry[INFO_TAG] = desc_rd_data[FR_GEN_DESC_TAG];
+  assign prefetch_entry[INFO_VLAN] = desc_rd_data[FR_GEN_DESC_VLAN];
 
   // Queue entries after this edge's fetch
-  wire [ENT_W-1:0] q0_fetched;
-  assign q0_fetched[ENT_IDX_LSB+:FR_DESC_PTR_W] = q0_idx;
-  assign q0_fetched[ENT_BP_LSB+:FR_GEN_BEAT_W] = q0_bp + fetch_beats;
-  assign q0_fetched[ENT_LEFT_LSB+:FR_GEN_BEAT_W] = q0_left - fetch_beats;
-  assign q0_fetched[INFO_W-1:0] = rep_q0_q[INFO_W-1:0];
+  wire [ENTRY_W-1:0] front_fetched;
+  assign front_fetched[ENTRY_IDX_LSB+:FR_DESC_PTR_W] = front_idx;
+  assign front_fetched[ENTRY_BEAT_LSB+:FR_GEN_BEAT_W] = front_beat + fetch_beats;
+  assign front_fetched[ENTRY_LEFT_LSB+:FR_GEN_BEAT_W] = front_left - fetch_beats;
+  assign front_fetched[INFO_W-1:0] = rep_front_q[INFO_W-1:0];
 
-  wire [ENT_W-1:0] q1_fetched;
-  assign q1_fetched[ENT_IDX_LSB+:FR_DESC_PTR_W] = q1_idx;
-  assign q1_fetched[ENT_BP_LSB+:FR_GEN_BEAT_W] = q1_bp + BEATS_ONE;
-  assign q1_fetched[ENT_LEFT_LSB+:FR_GEN_BEAT_W] = q1_left - BEATS_ONE;
-  assign q1_fetched[INFO_W-1:0] = rep_q1_q[INFO_W-1:0];
+  wire [ENTRY_W-1:0] back_fetched;
+  assign back_fetched[ENTRY_IDX_LSB+:FR_DESC_PTR_W] = back_idx;
+  assign back_fetched[ENTRY_BEAT_LSB+:FR_GEN_BEAT_W] = back_beat + BEATS_ONE;
+  assign back_fetched[ENTRY_LEFT_LSB+:FR_GEN_BEAT_W] = back_left - BEATS_ONE;
+  assign back_fetched[INFO_W-1:0] = rep_back_q[INFO_W-1:0];
 
-  wire q1_touched = fetch_go && fetch_next;
+  wire back_touched = fetch_go && fetch_next;
 
-  reg q0_next_valid;
-  reg q0_next_started;
-  reg [ENT_W-1:0] q0_next;
-  reg q1_next_valid;
-  reg [ENT_W-1:0] q1_next;
+  reg front_next_valid;
+  reg front_next_started;
+  reg [ENTRY_W-1:0] front_next;
+  reg back_next_valid;
+  reg [ENTRY_W-1:0] back_next;
 
   always @(*) begin
-    q0_next_valid   = q0_kept;
-    q1_next_valid   = q1_kept;
-    q1_next         = rep_q1_q;
-    q0_next         = rep_q0_q;
-    q0_next_started = rep_q0_started_q;
-    if (pop_first) begin
-      q0_next         = q1_touched ? q1_fetched : rep_q1_q;
-      q0_next_started = q1_touched;
+    front_next_valid   = front_kept;
+    back_next_valid    = back_kept;
+    back_next          = rep_back_q;
+    front_next         = rep_front_q;
+    front_next_started = rep_front_started_q;
+    if (pop_front) begin
+      front_next         = back_touched ? back_fetched : rep_back_q;
+      front_next_started = back_touched;
     end else if (fetch_go) begin
-      q0_next         = q0_fetched;
-      q0_next_started = 1'b1;
+      front_next         = front_fetched;
+      front_next_started = 1'b1;
     end
 
-    if (pf_push) begin
-      if (!q0_kept) begin
-        q0_next_valid   = 1'b1;
-        q0_next         = pf_entry;
-        q0_next_started = 1'b0;
+    if (prefetch_push) begin
+      if (!front_kept) begin
+        front_next_valid   = 1'b1;
+        front_next         = prefetch_entry;
+        front_next_started = 1'b0;
       end else begin
-        q1_next_valid = 1'b1;
-        q1_next       = pf_entry;
+        back_next_valid = 1'b1;
+        back_next       = prefetch_entry;
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rep_pf_ptr_q     <= {FR_DESC_PTR_W{1'b0}};
-      rep_q0_valid_q   <= 1'b0;
-      rep_q0_started_q <= 1'b0;
-      rep_q0_q         <= {ENT_W{1'b0}};
-      rep_q1_valid_q   <= 1'b0;
-      rep_q1_q         <= {ENT_W{1'b0}};
+      rep_prefetch_ptr_q  <= {FR_DESC_PTR_W{1'b0}};
+      rep_front_valid_q   <= 1'b0;
+      rep_front_started_q <= 1'b0;
+      rep_front_q         <= {ENTRY_W{1'b0}};
+      rep_back_valid_q    <= 1'b0;
+      rep_back_q          <= {ENTRY_W{1'b0}};
     end else begin
-      if (pf_go) begin
-        rep_pf_ptr_q <= rep_pf_ptr_q + DESC_ONE;
+      if (prefetch_go) begin
+        rep_prefetch_ptr_q <= rep_prefetch_ptr_q + DESC_ONE;
       end
-      rep_q0_valid_q   <= q0_next_valid;
-      rep_q0_started_q <= q0_next_started;
-      rep_q0_q         <= q0_next;
-      rep_q1_valid_q   <= q1_next_valid;
-      rep_q1_q         <= q1_next;
+      rep_front_valid_q   <= front_next_valid;
+      rep_front_started_q <= front_next_started;
+      rep_front_q         <= front_next;
+      rep_back_valid_q    <= back_next_valid;
+      rep_back_q          <= back_next;
     end
   end
 
   // Read in flight: the low beat of the row, or only the high one
-  wire [BEAT_META_W-1:0] fetch_meta0 = {!rep_q0_started_q, q0_left_one, rep_q0_q[INFO_W-1:0]};
-  wire [BEAT_META_W-1:0] fetch_meta1 = fetch_next ? {1'b1, q1_left_one, rep_q1_q[INFO_W-1:0]} :
-      {1'b0, q0_left_two, rep_q0_q[INFO_W-1:0]};
+  wire [BEAT_META_W-1:0] fetch_meta0 = {
+    !rep_front_started_q, front_left_one, rep_front_q[INFO_W-1:0]
+  };
+  wire [BEAT_META_W-1:0] fetch_meta1 = fetch_next ? {1'b1, back_left_one, rep_back_q[INFO_W-1:0]} :
+      {1'b0, front_left_two, rep_front_q[INFO_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -281,7 +284,7 @@ module mms_frer_rep #(
     end else begin
       rep_rd_valid_q <= fetch_go;
       if (fetch_go) begin
-        rep_rd_upper_q <= q0_odd;
+        rep_rd_upper_q <= front_odd;
         rep_rd_pair_q  <= fetch_pair || fetch_next;
         rep_rd_meta0_q <= fetch_meta0;
         rep_rd_meta1_q <= fetch_meta1;
@@ -301,7 +304,7 @@ module mms_frer_rep #(
   // empty, read straight from the buffer in the same cycle.
   wire [BEAT_W-1:0] head = fifo_empty ? in0 : rep_fifo_q[rep_fifo_rd_q];
   wire head_valid = !fifo_empty || rep_rd_valid_q;
-  wire [FIFO_CNT_W-1:0] avail = rep_fifo_count_q + in_count;
+  wire [FIFO_CNT_W-1:0] available = rep_fifo_count_q + in_count;
   wire [FR_DATA_W-1:0] head_data = head[BEAT_DATA_LSB+:FR_DATA_W];
   wire head_first = head[BEAT_FIRST];
   wire head_last = head[BEAT_LAST];
@@ -312,64 +315,67 @@ module mms_frer_rep #(
   // they are, then the R-TAG's first word, then the sequence number with
   // two octets of the next input beat, and from there each output beat is
   // two carried octets and two new ones.
-  wire [STEP_W-1:0] step_tag = rep_fmt_vlan_q ? STEP_TAG_VLAN : STEP_TAG;
-  wire step_before = rep_fmt_step_q < step_tag;
-  wire step_is_tag = rep_fmt_step_q == step_tag;
-  wire step_is_seq = rep_fmt_step_q == step_tag + 1'b1;
-  wire fmt_need = !rep_fmt_tag_q || step_before || (!step_is_tag && !rep_fmt_done_q);
+  wire [STEP_W-1:0] step_tag = rep_format_vlan_q ? STEP_TAG_VLAN : STEP_TAG;
+  wire step_before = rep_format_step_q < step_tag;
+  wire step_is_tag = rep_format_step_q == step_tag;
+  wire step_is_seq = rep_format_step_q == step_tag + 1'b1;
+  wire format_need = !rep_format_tag_q || step_before || (!step_is_tag && !rep_format_done_q);
   wire [FR_LEN_W-1:0] start_len = head_tag ? head_len + RTAG_OCTETS : head_len;
 
   // A frame whose first row gave only its first beat waits until the read
   // of its next row is issued, so no gap opens after its first beat
-  wire start_ok = head_valid && head_first && (head_last || (avail >= FIFO_CNT_TWO) || fetch_go);
-  wire beat_ok = rep_fmt_busy_q ? (!fmt_need || head_valid) : start_ok;
+  wire start_ok = head_valid && head_first &&
+      (head_last || (available >= FIFO_CNT_TWO) || fetch_go);
+  wire beat_ok = rep_format_busy_q ? (!format_need || head_valid) : start_ok;
   wire out_free = !rep_out_valid_q || m_tready;
-  wire fmt_fire = !rep_disc_q && out_free && beat_ok;
-  wire fmt_pop = fmt_fire && (!rep_fmt_busy_q || fmt_need);
-  wire drain_pop = rep_disc_q && head_valid;
-  wire fifo_pop = fmt_pop || drain_pop;
+  wire format_fire = !rep_discard_q && out_free && beat_ok;
+  wire format_pop = format_fire && (!rep_format_busy_q || format_need);
+  wire drain_pop = rep_discard_q && head_valid;
+  wire fifo_pop = format_pop || drain_pop;
 
-  wire [15:0] fmt_low = rep_fmt_done_q ? 16'h0000 : head_data[15:0];
-  reg [FR_DATA_W-1:0] fmt_data;
+  wire [15:0] format_low = rep_format_done_q ? 16'h0000 : head_data[15:0];
+  reg [FR_DATA_W-1:0] format_data;
 
   always @(*) begin
-    if (!rep_fmt_busy_q || !rep_fmt_tag_q || step_before) begin
-      fmt_data = head_data;
+    if (!rep_format_busy_q || !rep_format_tag_q || step_before) begin
+      format_data = head_data;
     end else if (step_is_tag) begin
-      fmt_data = RTAG_WORD;
+      format_data = RTAG_WORD;
     end else if (step_is_seq) begin
-      fmt_data = {fmt_low, rep_fmt_seq_q[7:0], rep_fmt_seq_q[15:8]};
+      format_data = {format_low, rep_format_seq_q[7:0], rep_format_seq_q[15:8]};
     end else begin
-      fmt_data = {fmt_low, rep_fmt_carry_q};
+      format_data = {format_low, rep_format_carry_q};
     end
   end
 
-  wire [FR_LEN_W-1:0] fmt_remain = rep_fmt_busy_q ? rep_fmt_remain_q : start_len;
-  wire fmt_last = fmt_remain <= BEAT_OCTETS;
-  reg [FR_KEEP_W-1:0] fmt_keep;
+  wire [FR_LEN_W-1:0] format_remain = rep_format_busy_q ? rep_format_remain_q : start_len;
+  wire format_last = format_remain <= BEAT_OCTETS;
+  reg [FR_KEEP_W-1:0] format_keep;
 
   always @(*) begin
-    case (fmt_remain[1:0])
-      2'd1: fmt_keep = 4'b0001;
-      2'd2: fmt_keep = 4'b0011;
-      2'd3: fmt_keep = 4'b0111;
-      default: fmt_keep = 4'b1111;
+    case (format_remain[1:0])
+      2'd1: format_keep = 4'b0001;
+      2'd2: format_keep = 4'b0011;
+      2'd3: format_keep = 4'b0111;
+      default: format_keep = 4'b1111;
     endcase
-    if (!fmt_last) fmt_keep = 4'b1111;
+    if (!format_last) format_keep = 4'b1111;
   end
 
   // Lanes past the end of a last beat leave as zero
-  wire [FR_DATA_W-1:0] fmt_lanes = {{8{fmt_keep[3]}}, {8{fmt_keep[2]}}, {8{fmt_keep[1]}}, 8'hFF};
+  wire [FR_DATA_W-1:0] format_lanes = {
+    {8{format_keep[3]}}, {8{format_keep[2]}}, {8{format_keep[1]}}, 8'hFF
+  };
 
-  wire [FR_TX_TUSER_W-1:0] fmt_user = rep_fmt_busy_q ? {FR_TX_TUSER_W{1'b0}} :
+  wire [FR_TX_TUSER_W-1:0] format_user = rep_format_busy_q ? {FR_TX_TUSER_W{1'b0}} :
       {{(FR_TX_TUSER_W - FR_LEN_W) {1'b0}}, start_len};
 
   // Discard mode
   wire [FR_STALL_W:0] stall_count = {1'b0, rep_stall_q} + STALL_ONE;
-  wire disc_enter = !rep_disc_q && (cfg_stall_cycles != {FR_STALL_W{1'b0}}) &&
+  wire discard_enter = !rep_discard_q && (cfg_stall_cycles != {FR_STALL_W{1'b0}}) &&
       rep_out_valid_q && !m_tready && (stall_count >= {1'b0, cfg_stall_cycles});
-  assign disc_exit = rep_disc_q && !rep_out_valid_q && m_tready && fifo_empty &&
-      !rep_rd_valid_q && !(rep_q0_valid_q && rep_q0_started_q);
+  assign discard_exit = rep_discard_q && !rep_out_valid_q && m_tready && fifo_empty &&
+      !rep_rd_valid_q && !(rep_front_valid_q && rep_front_started_q);
 
   // FIFO
   wire [FIFO_IDX_W-1:0] fifo_wr_next = rep_fifo_wr_q + 1'b1;
@@ -391,40 +397,40 @@ module mms_frer_rep #(
     end else begin
       rep_fifo_wr_q    <= rep_fifo_wr_q + in_count[FIFO_IDX_W-1:0];
       rep_fifo_rd_q    <= rep_fifo_rd_q + {{(FIFO_IDX_W - 1) {1'b0}}, fifo_pop};
-      rep_fifo_count_q <= avail - {{(FIFO_CNT_W - 1) {1'b0}}, fifo_pop};
+      rep_fifo_count_q <= available - {{(FIFO_CNT_W - 1) {1'b0}}, fifo_pop};
     end
   end
 
   // Formatter state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rep_fmt_busy_q   <= 1'b0;
-      rep_fmt_step_q   <= {STEP_W{1'b0}};
-      rep_fmt_tag_q    <= 1'b0;
-      rep_fmt_vlan_q   <= 1'b0;
-      rep_fmt_done_q   <= 1'b0;
-      rep_fmt_seq_q    <= {FR_SEQ_W{1'b0}};
-      rep_fmt_carry_q  <= 16'h0000;
-      rep_fmt_remain_q <= {FR_LEN_W{1'b0}};
-    end else if (disc_enter) begin
-      rep_fmt_busy_q <= 1'b0;
-    end else if (fmt_fire) begin
-      rep_fmt_busy_q   <= !fmt_last;
-      rep_fmt_remain_q <= fmt_remain - BEAT_OCTETS;
-      if (fmt_pop) begin
-        rep_fmt_carry_q <= head_data[31:16];
+      rep_format_busy_q   <= 1'b0;
+      rep_format_step_q   <= {STEP_W{1'b0}};
+      rep_format_tag_q    <= 1'b0;
+      rep_format_vlan_q   <= 1'b0;
+      rep_format_done_q   <= 1'b0;
+      rep_format_seq_q    <= {FR_SEQ_W{1'b0}};
+      rep_format_carry_q  <= 16'h0000;
+      rep_format_remain_q <= {FR_LEN_W{1'b0}};
+    end else if (discard_enter) begin
+      rep_format_busy_q <= 1'b0;
+    end else if (format_fire) begin
+      rep_format_busy_q   <= !format_last;
+      rep_format_remain_q <= format_remain - BEAT_OCTETS;
+      if (format_pop) begin
+        rep_format_carry_q <= head_data[31:16];
       end
-      if (!rep_fmt_busy_q) begin
-        rep_fmt_step_q <= {{(STEP_W - 1) {1'b0}}, 1'b1};
-        rep_fmt_tag_q  <= head_tag;
-        rep_fmt_vlan_q <= head[INFO_VLAN];
-        rep_fmt_seq_q  <= head[INFO_SEQ_LSB+:FR_SEQ_W];
-        rep_fmt_done_q <= head_last;
+      if (!rep_format_busy_q) begin
+        rep_format_step_q <= {{(STEP_W - 1) {1'b0}}, 1'b1};
+        rep_format_tag_q  <= head_tag;
+        rep_format_vlan_q <= head[INFO_VLAN];
+        rep_format_seq_q  <= head[INFO_SEQ_LSB+:FR_SEQ_W];
+        rep_format_done_q <= head_last;
       end else begin
-        if (rep_fmt_step_q != STEP_MAX) begin
-          rep_fmt_step_q <= rep_fmt_step_q + 1'b1;
+        if (rep_format_step_q != STEP_MAX) begin
+          rep_format_step_q <= rep_format_step_q + 1'b1;
         end
-        rep_fmt_done_q <= rep_fmt_done_q || (fmt_pop && head_last);
+        rep_format_done_q <= rep_format_done_q || (format_pop && head_last);
       end
     end
   end
@@ -439,13 +445,13 @@ module mms_frer_rep #(
       rep_out_last_q  <= 1'b0;
       rep_out_user_q  <= {FR_TX_TUSER_W{1'b0}};
       rep_close_q     <= 1'b0;
-    end else if (fmt_fire) begin
+    end else if (format_fire) begin
       rep_out_valid_q <= 1'b1;
-      rep_out_data_q  <= fmt_data & fmt_lanes;
-      rep_out_keep_q  <= fmt_keep;
-      rep_out_last_q  <= fmt_last;
-      rep_out_user_q  <= fmt_user;
-    end else if (disc_enter) begin
+      rep_out_data_q  <= format_data & format_lanes;
+      rep_out_keep_q  <= format_keep;
+      rep_out_last_q  <= format_last;
+      rep_out_user_q  <= format_user;
+    end else if (discard_enter) begin
       rep_close_q <= !rep_out_last_q;
     end else if (rep_out_valid_q && m_tready) begin
       if (rep_close_q) begin
@@ -462,7 +468,7 @@ module mms_frer_rep #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rep_disc_q       <= 1'b0;
+      rep_discard_q    <= 1'b0;
       rep_flush_q      <= 1'b0;
       rep_flush_open_q <= 1'b0;
       rep_skip_end_q   <= {FR_DESC_PTR_W{1'b0}};
@@ -470,14 +476,14 @@ module mms_frer_rep #(
       rep_cnt_sent_q   <= 1'b0;
       rep_cnt_skip_q   <= 1'b0;
     end else begin
-      if (disc_enter) begin
-        rep_disc_q <= 1'b1;
-      end else if (disc_exit) begin
-        rep_disc_q <= 1'b0;
+      if (discard_enter) begin
+        rep_discard_q <= 1'b1;
+      end else if (discard_exit) begin
+        rep_discard_q <= 1'b0;
       end
 
-      rep_flush_q      <= disc_exit || (rep_flush_q && !flush_done);
-      rep_flush_open_q <= disc_exit;
+      rep_flush_q      <= discard_exit || (rep_flush_q && !flush_done);
+      rep_flush_open_q <= discard_exit;
       if (!flush_hold) begin
         rep_skip_end_q <= desc_tail;
       end
@@ -491,21 +497,21 @@ module mms_frer_rep #(
       rep_cnt_sent_q <= rep_out_valid_q && m_tready && rep_out_last_q &&
           !rep_out_user_q[FR_TUSER_ABORT];
       // The frame cut by discard mode counts as skipped, like those after it
-      rep_cnt_skip_q <= (disc_enter && !rep_out_last_q) || (drain_pop && head_first) ||
-          (skip_go && !rep_q0_started_q);
+      rep_cnt_skip_q <= (discard_enter && !rep_out_last_q) || (drain_pop && head_first) ||
+          (skip_go && !rep_front_started_q);
     end
   end
 
-  assign desc_ptr     = rep_q0_valid_q ? q0_idx : rep_pf_ptr_q;
-  assign desc_rd_idx  = rep_pf_ptr_q[FR_DESC_IDX_W-1:0];
+  assign desc_ptr     = rep_front_valid_q ? front_idx : rep_prefetch_ptr_q;
+  assign desc_rd_idx  = rep_prefetch_ptr_q[FR_DESC_IDX_W-1:0];
   assign rd_en        = fetch_go;
-  assign rd_addr      = q0_bp[FR_GEN_BEAT_W-1:1];
+  assign rd_addr      = front_beat[FR_GEN_BEAT_W-1:1];
   assign m_tvalid     = rep_out_valid_q;
   assign m_tdata      = rep_out_data_q;
   assign m_tkeep      = rep_out_keep_q;
   assign m_tlast      = rep_out_last_q;
   assign m_tuser      = rep_out_user_q;
-  assign discard_mode = rep_disc_q;
+  assign discard_mode = rep_discard_q;
   assign cnt_sent     = rep_cnt_sent_q;
   assign cnt_skipped  = rep_cnt_skip_q;
 

@@ -5,23 +5,23 @@
 module mms_frer_elim_checker (
     input logic        clk,
     input logic        rst_n,
-    input logic        dec_valid,
-    input logic        dec_port,
-    input logic        dec_pass,
-    input logic        a_hd_valid,
-    input logic        a_hd_decided,
-    input logic        a_hd_pass,
-    input logic [10:0] a_hd_start,
-    input logic [10:0] a_hd_len,
-    input logic        a_hd_pop,
+    input logic        decision_valid,
+    input logic        decision_port,
+    input logic        decision_pass,
+    input logic        a_head_valid,
+    input logic        a_head_decided,
+    input logic        a_head_pass,
+    input logic [10:0] a_head_start,
+    input logic [10:0] a_head_len,
+    input logic        a_head_pop,
     input logic        a_rd_en,
     input logic [ 9:0] a_rd_addr,
-    input logic        b_hd_valid,
-    input logic        b_hd_decided,
-    input logic        b_hd_pass,
-    input logic [10:0] b_hd_start,
-    input logic [10:0] b_hd_len,
-    input logic        b_hd_pop,
+    input logic        b_head_valid,
+    input logic        b_head_decided,
+    input logic        b_head_pass,
+    input logic [10:0] b_head_start,
+    input logic [10:0] b_head_len,
+    input logic        b_head_pop,
     input logic        b_rd_en,
     input logic [ 9:0] b_rd_addr,
     input logic        m_rcv_tvalid,
@@ -37,9 +37,9 @@ module mms_frer_elim_checker (
     input logic        rd_done,
     input logic        rd_port,
     input logic [ 9:0] rd_row,
-    input logic [ 3:0] el_bq_count_q,
-    input logic [ 2:0] el_fq_count_q,
-    input logic        fq_pop
+    input logic [ 3:0] el_beat_queue_count_q,
+    input logic [ 2:0] el_frame_queue_count_q,
+    input logic        frame_queue_pop
 );
 
   // The shared header holds constants for every unit
@@ -66,8 +66,8 @@ module mms_frer_elim_checker (
   logic [9:0] expect_row;
   logic [9:0] expect_last;
 
-  assign start_now = order_port ? b_hd_start : a_hd_start;
-  assign len_now = order_port ? b_hd_len : a_hd_len;
+  assign start_now = order_port ? b_head_start : a_head_start;
+  assign len_now = order_port ? b_head_len : a_head_len;
   assign end_beat = start_now + 11'((12'(len_now) + 12'd3) >> 2) - 11'd1;
   assign expect_row = ref_busy ? ref_row : start_now[10:1];
   assign expect_last = ref_busy ? ref_last_row : end_beat[10:1];
@@ -131,7 +131,7 @@ module mms_frer_elim_checker (
   int start_count;
   int start_kept;
 
-  assign start_kept = start_count - int'(fq_pop && start_count != 0);
+  assign start_kept = start_count - int'(frame_queue_pop && start_count != 0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,14 +143,14 @@ module mms_frer_elim_checker (
       start_count <= start_kept + int'(rd_start);
       for (int i = 0; i < FRAME_QUEUE_DEPTH; i++) begin
         if (rd_start && i == start_kept) start_cycle[i] <= cycle_count;
-        else if (fq_pop && start_count != 0 && i + 1 < FRAME_QUEUE_DEPTH)
+        else if (frame_queue_pop && start_count != 0 && i + 1 < FRAME_QUEUE_DEPTH)
           start_cycle[i] <= start_cycle[i+1];
       end
     end
   end
 
   logic next_started_early;
-  assign next_started_early = el_fq_count_q != 3'd0 && start_count != 0 &&
+  assign next_started_early = el_frame_queue_count_q != 3'd0 && start_count != 0 &&
       cycle_count >= start_cycle[0] + 64'd1;
 
   // Lanes a last beat's keep leaves out
@@ -208,32 +208,32 @@ module mms_frer_elim_checker (
 
   a_order_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_valid && dec_pass |-> int'(order_count) < FR_ORDER_DEPTH);
+      decision_valid && decision_pass |-> int'(order_count) < FR_ORDER_DEPTH);
 
   a_order_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_issue |-> order_count != 7'd0 || (dec_valid && dec_pass));
+      rd_issue |-> order_count != 7'd0 || (decision_valid && decision_pass));
 
   // A read that starts on an empty queue serves the pass decision of its cycle
   a_order_direct :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_start && order_count == 7'd0 |-> dec_valid && dec_pass && order_port == dec_port);
+      rd_start && order_count == 7'd0 |-> decision_valid && decision_pass && order_port == decision_port);
 
   // Pops: only decided heads, the reader only passed ones and releases only
   // discarded ones
   a_pop_a_decided :
-  assert property (@(posedge clk) disable iff (!rst_n) a_hd_pop |-> a_hd_valid && a_hd_decided);
+  assert property (@(posedge clk) disable iff (!rst_n) a_head_pop |-> a_head_valid && a_head_decided);
 
   a_pop_b_decided :
-  assert property (@(posedge clk) disable iff (!rst_n) b_hd_pop |-> b_hd_valid && b_hd_decided);
+  assert property (@(posedge clk) disable iff (!rst_n) b_head_pop |-> b_head_valid && b_head_decided);
 
   a_pop_a_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      a_hd_pop |-> a_hd_pass == (rd_done && !rd_port));
+      a_head_pop |-> a_head_pass == (rd_done && !rd_port));
 
   a_pop_b_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      b_hd_pop |-> b_hd_pass == (rd_done && rd_port));
+      b_head_pop |-> b_head_pass == (rd_done && rd_port));
 
   // Reads: rows of the front port's head frame in order, the pop with the last
   a_read_one_port :
@@ -241,8 +241,8 @@ module mms_frer_elim_checker (
 
   a_read_start_head :
   assert property (@(posedge clk) disable iff (!rst_n) rd_issue && !ref_busy |->
-      (order_port ? (b_hd_valid && b_hd_decided && b_hd_pass) :
-                    (a_hd_valid && a_hd_decided && a_hd_pass)));
+      (order_port ? (b_head_valid && b_head_decided && b_head_pass) :
+                    (a_head_valid && a_head_decided && a_head_pass)));
 
   a_read_row :
   assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> rd_row == expect_row &&
@@ -253,28 +253,28 @@ module mms_frer_elim_checker (
 
   a_read_head_kept :
   assert property (@(posedge clk) disable iff (!rst_n) ref_busy |->
-      (ref_port ? (b_hd_valid && b_hd_start == ref_start) :
-                  (a_hd_valid && a_hd_start == ref_start)));
+      (ref_port ? (b_head_valid && b_head_start == ref_start) :
+                  (a_head_valid && a_head_start == ref_start)));
 
   a_pop_last_row :
   assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> rd_done == (expect_row == expect_last));
 
   // Internal queues
   a_beat_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(el_bq_count_q) <= BEAT_QUEUE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(el_beat_queue_count_q) <= BEAT_QUEUE_DEPTH);
 
   a_frame_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(el_fq_count_q) <= FRAME_QUEUE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(el_frame_queue_count_q) <= FRAME_QUEUE_DEPTH);
 
   a_start_stamps :
-  assert property (@(posedge clk) disable iff (!rst_n) start_count == int'(el_fq_count_q));
+  assert property (@(posedge clk) disable iff (!rst_n) start_count == int'(el_frame_queue_count_q));
 
   c_order_deep :
   cover property (@(posedge clk) disable iff (!rst_n) int'(order_count) >= 32);
   c_both_released :
-  cover property (@(posedge clk) disable iff (!rst_n) a_hd_pop && b_hd_pop);
+  cover property (@(posedge clk) disable iff (!rst_n) a_head_pop && b_head_pop);
   c_release_while_reading :
-  cover property (@(posedge clk) disable iff (!rst_n) rd_issue && (rd_port ? a_hd_pop : b_hd_pop));
+  cover property (@(posedge clk) disable iff (!rst_n) rd_issue && (rd_port ? a_head_pop : b_head_pop));
   c_back_to_back_ports :
   cover property (@(posedge clk) disable iff (!rst_n)
       m_rcv_tvalid && m_rcv_tready && m_rcv_tlast ##1 m_rcv_tvalid);
@@ -284,41 +284,41 @@ module mms_frer_elim_checker (
 endmodule
 
 bind mms_frer_elim mms_frer_elim_checker u_elim_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .dec_valid    (dec_valid),
-    .dec_port     (dec_port),
-    .dec_pass     (dec_pass),
-    .a_hd_valid   (a_hd_valid),
-    .a_hd_decided (a_hd_decided),
-    .a_hd_pass    (a_hd_pass),
-    .a_hd_start   (a_hd_start),
-    .a_hd_len     (a_hd_len),
-    .a_hd_pop     (a_hd_pop),
-    .a_rd_en      (a_rd_en),
-    .a_rd_addr    (a_rd_addr),
-    .b_hd_valid   (b_hd_valid),
-    .b_hd_decided (b_hd_decided),
-    .b_hd_pass    (b_hd_pass),
-    .b_hd_start   (b_hd_start),
-    .b_hd_len     (b_hd_len),
-    .b_hd_pop     (b_hd_pop),
-    .b_rd_en      (b_rd_en),
-    .b_rd_addr    (b_rd_addr),
-    .m_rcv_tvalid (m_rcv_tvalid),
-    .m_rcv_tready (m_rcv_tready),
-    .m_rcv_tdata  (m_rcv_tdata),
-    .m_rcv_tkeep  (m_rcv_tkeep),
-    .m_rcv_tlast  (m_rcv_tlast),
-    .m_rcv_tuser  (m_rcv_tuser),
-    .order_count  (order_count),
-    .order_port   (order_port),
-    .rd_start     (rd_start),
-    .rd_issue     (rd_issue),
-    .rd_done      (rd_done),
-    .rd_port      (rd_port),
-    .rd_row       (rd_row),
-    .el_bq_count_q(el_bq_count_q),
-    .el_fq_count_q(el_fq_count_q),
-    .fq_pop       (fq_pop)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .decision_valid        (decision_valid),
+    .decision_port         (decision_port),
+    .decision_pass         (decision_pass),
+    .a_head_valid          (a_head_valid),
+    .a_head_decided        (a_head_decided),
+    .a_head_pass           (a_head_pass),
+    .a_head_start          (a_head_start),
+    .a_head_len            (a_head_len),
+    .a_head_pop            (a_head_pop),
+    .a_rd_en               (a_rd_en),
+    .a_rd_addr             (a_rd_addr),
+    .b_head_valid          (b_head_valid),
+    .b_head_decided        (b_head_decided),
+    .b_head_pass           (b_head_pass),
+    .b_head_start          (b_head_start),
+    .b_head_len            (b_head_len),
+    .b_head_pop            (b_head_pop),
+    .b_rd_en               (b_rd_en),
+    .b_rd_addr             (b_rd_addr),
+    .m_rcv_tvalid          (m_rcv_tvalid),
+    .m_rcv_tready          (m_rcv_tready),
+    .m_rcv_tdata           (m_rcv_tdata),
+    .m_rcv_tkeep           (m_rcv_tkeep),
+    .m_rcv_tlast           (m_rcv_tlast),
+    .m_rcv_tuser           (m_rcv_tuser),
+    .order_count           (order_count),
+    .order_port            (order_port),
+    .rd_start              (rd_start),
+    .rd_issue              (rd_issue),
+    .rd_done               (rd_done),
+    .rd_port               (rd_port),
+    .rd_row                (rd_row),
+    .el_beat_queue_count_q (el_beat_queue_count_q),
+    .el_frame_queue_count_q(el_frame_queue_count_q),
+    .frame_queue_pop       (frame_queue_pop)
 );

@@ -11,9 +11,9 @@ module mms_frer_gen_checker (
     input logic [  3:0] s_tkeep,
     input logic         s_tlast,
     input logic [ 15:0] s_tuser,
-    input logic         lk_valid,
-    input logic         inst_valid,
-    input logic [  3:0] inst_stream,
+    input logic         lookup_valid,
+    input logic         install_valid,
+    input logic [  3:0] install_stream,
     input logic [255:0] gen_seq,
     input logic         cnt_frame,
     input logic         cnt_abort,
@@ -29,13 +29,13 @@ module mms_frer_gen_checker (
     input logic         b_rd_en,
     input logic [  8:0] b_rd_addr,
     input logic [ 10:0] gen_wr_ptr_q,
-    input logic [ 10:0] gen_rel_ptr_q,
-    input logic [  5:0] gen_resv_q,
+    input logic [ 10:0] gen_release_ptr_q,
+    input logic [  5:0] gen_reserve_q,
     input logic [  5:0] gen_head_q,
     input logic         frame_store,
-    input logic         cm_commit,
-    input logic [ 40:0] cm_desc,
-    input logic [  3:0] cm_stream
+    input logic         commit_write,
+    input logic [ 40:0] commit_desc,
+    input logic [  3:0] commit_stream
 );
 
   // The shared include holds constants for every unit
@@ -60,16 +60,18 @@ module mms_frer_gen_checker (
       commit_end <= 0;
       for (int i = 0; i < FR_STREAMS; i++) shadow_seq[i] <= 0;
     end else begin
-      if (cm_commit) begin
-        shadow_start[desc_tail[FR_DESC_IDX_W-1:0]] <= int'(cm_desc[FR_GD_START_LSB+:FR_GEN_BEAT_W]);
-        shadow_beats[desc_tail[FR_DESC_IDX_W-1:0]] <= len_beats(cm_desc[FR_GD_LEN_LSB+:FR_LEN_W]);
-        commit_end <= (int'(cm_desc[FR_GD_START_LSB+:FR_GEN_BEAT_W]) + len_beats(
-            cm_desc[FR_GD_LEN_LSB+:FR_LEN_W]
+      if (commit_write) begin
+        shadow_start[desc_tail[FR_DESC_IDX_W-1:0]] <= int'(commit_desc[FR_GEN_DESC_START_LSB+:FR_GEN_BEAT_W]);
+        shadow_beats[desc_tail[FR_DESC_IDX_W-1:0]] <= len_beats(
+            commit_desc[FR_GEN_DESC_LEN_LSB+:FR_LEN_W]
+        );
+        commit_end <= (int'(commit_desc[FR_GEN_DESC_START_LSB+:FR_GEN_BEAT_W]) + len_beats(
+            commit_desc[FR_GEN_DESC_LEN_LSB+:FR_LEN_W]
         )) % BUF_BEATS;
       end
       for (int i = 0; i < FR_STREAMS; i++) begin
-        if (inst_valid && int'(inst_stream) == i) shadow_seq[i] <= 0;
-        else if (cm_commit && cm_desc[FR_GD_TAG] && int'(cm_stream) == i)
+        if (install_valid && int'(install_stream) == i) shadow_seq[i] <= 0;
+        else if (commit_write && commit_desc[FR_GEN_DESC_TAG] && int'(commit_stream) == i)
           shadow_seq[i] <= (shadow_seq[i] + 1) % 65536;
       end
     end
@@ -90,8 +92,8 @@ module mms_frer_gen_checker (
         ((beat0 + 1 + BUF_BEATS - lo) % BUF_BEATS < span);
   endfunction
 
-  wire [10:0] level = gen_wr_ptr_q - gen_rel_ptr_q;
-  wire [5:0] used = gen_resv_q - gen_head_q;
+  wire [10:0] level = gen_wr_ptr_q - gen_release_ptr_q;
+  wire [5:0] used = gen_reserve_q - gen_head_q;
   wire [5:0] stored = desc_tail - gen_head_q;
   wire [5:0] a_behind = a_desc_ptr - gen_head_q;
   wire [5:0] b_behind = b_desc_ptr - gen_head_q;
@@ -131,11 +133,11 @@ module mms_frer_gen_checker (
   assert property (@(posedge clk) disable iff (!rst_n) int'(used) - int'(stored) inside {[0 : 2]});
 
   a_commit_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) cm_commit |-> int'(stored) < FR_DESC_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_write |-> int'(stored) < FR_DESC_DEPTH);
 
   a_frames_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cm_commit |-> int'(cm_desc[FR_GD_START_LSB+:FR_GEN_BEAT_W]) == commit_end);
+      commit_write |-> int'(commit_desc[FR_GEN_DESC_START_LSB+:FR_GEN_BEAT_W]) == commit_end);
 
   // Readers stay between the head and the tail, and space returns only from
   // a head that both are past, one frame and its own beats at a time
@@ -165,15 +167,15 @@ module mms_frer_gen_checker (
       rst_n
   ) && gen_head_q != $past(
       gen_head_q
-  ) |-> int'(gen_rel_ptr_q) == (int'($past(
-      gen_rel_ptr_q
+  ) |-> int'(gen_release_ptr_q) == (int'($past(
+      gen_release_ptr_q
   )) + shadow_beats[$past(
       gen_head_q[FR_DESC_IDX_W-1:0]
   )]) % (2 * BUF_BEATS));
 
   a_space_with_head :
-  assert property (@(posedge clk) disable iff (!rst_n) gen_rel_ptr_q != $past(
-      gen_rel_ptr_q
+  assert property (@(posedge clk) disable iff (!rst_n) gen_release_ptr_q != $past(
+      gen_release_ptr_q
   ) |-> gen_head_q != $past(
       gen_head_q
   ));
@@ -192,17 +194,17 @@ module mms_frer_gen_checker (
   // Sequence numbers and commit strobes
   a_seq_model :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cm_commit && cm_desc[FR_GD_TAG] |-> int'(cm_desc[FR_GD_SEQ_LSB+:FR_SEQ_W]) == shadow_seq[cm_stream]);
+      commit_write && commit_desc[FR_GEN_DESC_TAG] |-> int'(commit_desc[FR_GEN_DESC_SEQ_LSB+:FR_SEQ_W]) == shadow_seq[commit_stream]);
 
   // GenSeqNum shows the increment one edge after the commit
   a_seq_out :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      cm_commit
-  ) |-> int'(gen_seq[16*cm_stream+:16]) == shadow_seq[cm_stream]);
+      commit_write
+  ) |-> int'(gen_seq[16*commit_stream+:16]) == shadow_seq[commit_stream]);
 
   a_untagged_seq_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cm_commit && !cm_desc[FR_GD_TAG] |-> cm_desc[FR_GD_SEQ_LSB+:FR_SEQ_W] == '0);
+      commit_write && !commit_desc[FR_GEN_DESC_TAG] |-> commit_desc[FR_GEN_DESC_SEQ_LSB+:FR_SEQ_W] == '0);
 
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -217,55 +219,57 @@ module mms_frer_gen_checker (
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) |-> (cnt_unmatched || cnt_sent_valid) == $past(
-      cm_commit
+      commit_write
   ));
 
   a_lookup_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_valid |=> !lk_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |=> !lookup_valid);
 
   c_buffer_full :
   cover property (@(posedge clk) disable iff (!rst_n) int'(level) == BUF_BEATS);
   c_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) int'(used) == FR_DESC_DEPTH);
   c_release_with_commit :
-  cover property (@(posedge clk) disable iff (!rst_n) cm_commit && gen_head_q != $past(gen_head_q));
+  cover property (@(posedge clk) disable iff (!rst_n) commit_write && gen_head_q != $past(
+      gen_head_q
+  ));
   c_both_read :
   cover property (@(posedge clk) disable iff (!rst_n) a_read ##1 b_read);
 
 endmodule
 
 bind mms_frer_gen mms_frer_gen_checker u_gen_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_tvalid      (s_tvalid),
-    .s_tready      (s_tready),
-    .s_tdata       (s_tdata),
-    .s_tkeep       (s_tkeep),
-    .s_tlast       (s_tlast),
-    .s_tuser       (s_tuser),
-    .lk_valid      (lk_valid),
-    .inst_valid    (inst_valid),
-    .inst_stream   (inst_stream),
-    .gen_seq       (gen_seq),
-    .cnt_frame     (cnt_frame),
-    .cnt_abort     (cnt_abort),
-    .cnt_len_err   (cnt_len_err),
-    .cnt_unmatched (cnt_unmatched),
-    .cnt_sent_valid(cnt_sent_valid),
-    .desc_tail     (desc_tail),
-    .a_desc_ptr    (a_desc_ptr),
-    .b_desc_ptr    (b_desc_ptr),
-    .rd_slot       (rd_slot),
-    .a_rd_en       (a_rd_en),
-    .a_rd_addr     (a_rd_addr),
-    .b_rd_en       (b_rd_en),
-    .b_rd_addr     (b_rd_addr),
-    .gen_wr_ptr_q  (gen_wr_ptr_q),
-    .gen_rel_ptr_q (gen_rel_ptr_q),
-    .gen_resv_q    (gen_resv_q),
-    .gen_head_q    (gen_head_q),
-    .frame_store   (frame_store),
-    .cm_commit     (cm_commit),
-    .cm_desc       (cm_desc),
-    .cm_stream     (cm_stream)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_tvalid         (s_tvalid),
+    .s_tready         (s_tready),
+    .s_tdata          (s_tdata),
+    .s_tkeep          (s_tkeep),
+    .s_tlast          (s_tlast),
+    .s_tuser          (s_tuser),
+    .lookup_valid     (lookup_valid),
+    .install_valid    (install_valid),
+    .install_stream   (install_stream),
+    .gen_seq          (gen_seq),
+    .cnt_frame        (cnt_frame),
+    .cnt_abort        (cnt_abort),
+    .cnt_len_err      (cnt_len_err),
+    .cnt_unmatched    (cnt_unmatched),
+    .cnt_sent_valid   (cnt_sent_valid),
+    .desc_tail        (desc_tail),
+    .a_desc_ptr       (a_desc_ptr),
+    .b_desc_ptr       (b_desc_ptr),
+    .rd_slot          (rd_slot),
+    .a_rd_en          (a_rd_en),
+    .a_rd_addr        (a_rd_addr),
+    .b_rd_en          (b_rd_en),
+    .b_rd_addr        (b_rd_addr),
+    .gen_wr_ptr_q     (gen_wr_ptr_q),
+    .gen_release_ptr_q(gen_release_ptr_q),
+    .gen_reserve_q    (gen_reserve_q),
+    .gen_head_q       (gen_head_q),
+    .frame_store      (frame_store),
+    .commit_write     (commit_write),
+    .commit_desc      (commit_desc),
+    .commit_stream    (commit_stream)
 );

@@ -5,28 +5,28 @@
 module mms_frer_id_checker (
     input logic          clk,
     input logic          rst_n,
-    input logic          rcv_inst,
-    input logic          gen_inst,
+    input logic          rcv_install,
+    input logic          gen_install,
     input logic [   3:0] inst_index,
     input logic          inst_valid,
     input logic [  60:0] inst_key,
     input logic [   1:0] inst_mask,
-    input logic          lk_a_valid,
-    input logic [  60:0] lk_a_key,
-    input logic          lk_a_hit,
-    input logic [   3:0] lk_a_stream,
-    input logic [   1:0] lk_a_epoch,
-    input logic          lk_b_valid,
-    input logic [  60:0] lk_b_key,
-    input logic          lk_b_hit,
-    input logic [   3:0] lk_b_stream,
-    input logic [   1:0] lk_b_epoch,
-    input logic          lk_g_valid,
-    input logic [  60:0] lk_g_key,
-    input logic          lk_g_hit,
-    input logic [   3:0] lk_g_stream,
-    input logic [   1:0] lk_g_epoch,
-    input logic [   1:0] lk_g_mask,
+    input logic          lookup_a_valid,
+    input logic [  60:0] lookup_a_key,
+    input logic          lookup_a_hit,
+    input logic [   3:0] lookup_a_stream,
+    input logic [   1:0] lookup_a_epoch,
+    input logic          lookup_b_valid,
+    input logic [  60:0] lookup_b_key,
+    input logic          lookup_b_hit,
+    input logic [   3:0] lookup_b_stream,
+    input logic [   1:0] lookup_b_epoch,
+    input logic          lookup_g_valid,
+    input logic [  60:0] lookup_g_key,
+    input logic          lookup_g_hit,
+    input logic [   3:0] lookup_g_stream,
+    input logic [   1:0] lookup_g_epoch,
+    input logic [   1:0] lookup_g_mask,
     input logic [  31:0] rcv_epochs,
     input logic [  31:0] gen_epochs,
     input logic [1023:0] rcv_table,
@@ -69,50 +69,50 @@ module mms_frer_id_checker (
   result_t expect_a, expect_b;
   /* verilator lint_on UNUSEDSIGNAL */
   result_t expect_g;
-  assign expect_a = search(rcv_table, rcv_epochs, lk_a_key);
-  assign expect_b = search(rcv_table, rcv_epochs, lk_b_key);
-  assign expect_g = search(gen_table, gen_epochs, lk_g_key);
+  assign expect_a = search(rcv_table, rcv_epochs, lookup_a_key);
+  assign expect_b = search(rcv_table, rcv_epochs, lookup_b_key);
+  assign expect_g = search(gen_table, gen_epochs, lookup_g_key);
 
   // Results against the tables as they stood in the request cycle
   a_lookup_a :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_a_valid |=> lk_a_hit == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_a_valid |=> lookup_a_hit == $past(
       expect_a.hit
-  ) && (!lk_a_hit || {lk_a_stream, lk_a_epoch} == $past(
+  ) && (!lookup_a_hit || {lookup_a_stream, lookup_a_epoch} == $past(
       {expect_a.stream, expect_a.epoch}
   )));
 
   a_lookup_b :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_b_valid |=> lk_b_hit == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_b_valid |=> lookup_b_hit == $past(
       expect_b.hit
-  ) && (!lk_b_hit || {lk_b_stream, lk_b_epoch} == $past(
+  ) && (!lookup_b_hit || {lookup_b_stream, lookup_b_epoch} == $past(
       {expect_b.stream, expect_b.epoch}
   )));
 
   a_lookup_g :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_g_valid |=> lk_g_hit == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_g_valid |=> lookup_g_hit == $past(
       expect_g.hit
-  ) && (!lk_g_hit || {lk_g_stream, lk_g_epoch, lk_g_mask} == $past(
+  ) && (!lookup_g_hit || {lookup_g_stream, lookup_g_epoch, lookup_g_mask} == $past(
       {expect_g.stream, expect_g.epoch, expect_g.mask}
   )));
 
   a_result_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !lk_a_valid |=> $stable(
-      {lk_a_hit, lk_a_stream, lk_a_epoch}
+  assert property (@(posedge clk) disable iff (!rst_n) !lookup_a_valid |=> $stable(
+      {lookup_a_hit, lookup_a_stream, lookup_a_epoch}
   ));
 
   a_result_held_b :
-  assert property (@(posedge clk) disable iff (!rst_n) !lk_b_valid |=> $stable(
-      {lk_b_hit, lk_b_stream, lk_b_epoch}
+  assert property (@(posedge clk) disable iff (!rst_n) !lookup_b_valid |=> $stable(
+      {lookup_b_hit, lookup_b_stream, lookup_b_epoch}
   ));
 
   a_result_held_g :
-  assert property (@(posedge clk) disable iff (!rst_n) !lk_g_valid |=> $stable(
-      {lk_g_hit, lk_g_stream, lk_g_epoch, lk_g_mask}
+  assert property (@(posedge clk) disable iff (!rst_n) !lookup_g_valid |=> $stable(
+      {lookup_g_hit, lookup_g_stream, lookup_g_epoch, lookup_g_mask}
   ));
 
   // One install per edge
   a_one_install :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rcv_inst && gen_inst));
+  assert property (@(posedge clk) disable iff (!rst_n) !(rcv_install && gen_install));
 
   // Installs: the whole entry in one edge, and its epoch up by one
   logic [FR_KEY_W-1:0] key_stored;
@@ -128,7 +128,7 @@ module mms_frer_id_checker (
           $past(
           rcv_epochs[entry*FR_EPOCH_W+:FR_EPOCH_W]
       ) + FR_EPOCH_W'($past(
-          rcv_inst && inst_index == entry
+          rcv_install && inst_index == entry
       )));
 
       a_gen_epoch :
@@ -137,12 +137,12 @@ module mms_frer_id_checker (
           $past(
           gen_epochs[entry*FR_EPOCH_W+:FR_EPOCH_W]
       ) + FR_EPOCH_W'($past(
-          gen_inst && inst_index == entry
+          gen_install && inst_index == entry
       )));
 
       a_rcv_entry :
       assert property (@(posedge clk) disable iff (!rst_n)
-          rcv_inst && inst_index == entry |=>
+          rcv_install && inst_index == entry |=>
           rcv_table[entry*FR_ENTRY_W+:FR_ENTRY_W] ==
           {$past(
           inst_valid
@@ -152,7 +152,7 @@ module mms_frer_id_checker (
 
       a_gen_entry :
       assert property (@(posedge clk) disable iff (!rst_n)
-          gen_inst && inst_index == entry |=>
+          gen_install && inst_index == entry |=>
           gen_table[entry*FR_ENTRY_W+:FR_ENTRY_W] ==
           {$past(
           inst_valid
@@ -164,14 +164,14 @@ module mms_frer_id_checker (
 
       a_rcv_entry_kept :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(rcv_inst && inst_index == entry) |=>
+          !(rcv_install && inst_index == entry) |=>
           $stable(
           rcv_table[entry*FR_ENTRY_W+:FR_ENTRY_W]
       ));
 
       a_gen_entry_kept :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(gen_inst && inst_index == entry) |=>
+          !(gen_install && inst_index == entry) |=>
           $stable(
           gen_table[entry*FR_ENTRY_W+:FR_ENTRY_W]
       ));
@@ -180,43 +180,43 @@ module mms_frer_id_checker (
 
   c_lookup_install :
   cover property (@(posedge clk) disable iff (!rst_n)
-      lk_a_valid && rcv_inst && inst_index == expect_a.stream && expect_a.hit);
+      lookup_a_valid && rcv_install && inst_index == expect_a.stream && expect_a.hit);
   c_two_matches :
   cover property (@(posedge clk) disable iff (!rst_n)
-      lk_g_valid && expect_g.hit && expect_g.stream != 4'd0);
+      lookup_g_valid && expect_g.hit && expect_g.stream != 4'd0);
   c_epoch_wrap :
   cover property (@(posedge clk) disable iff (!rst_n)
-      rcv_inst && rcv_epochs[inst_index*FR_EPOCH_W+:FR_EPOCH_W] == 2'd3);
+      rcv_install && rcv_epochs[inst_index*FR_EPOCH_W+:FR_EPOCH_W] == 2'd3);
 
 endmodule
 
 bind mms_frer_id mms_frer_id_checker u_id_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .rcv_inst   (rcv_inst),
-    .gen_inst   (gen_inst),
-    .inst_index (inst_index),
-    .inst_valid (inst_valid),
-    .inst_key   (inst_key),
-    .inst_mask  (inst_mask),
-    .lk_a_valid (lk_a_valid),
-    .lk_a_key   (lk_a_key),
-    .lk_a_hit   (lk_a_hit),
-    .lk_a_stream(lk_a_stream),
-    .lk_a_epoch (lk_a_epoch),
-    .lk_b_valid (lk_b_valid),
-    .lk_b_key   (lk_b_key),
-    .lk_b_hit   (lk_b_hit),
-    .lk_b_stream(lk_b_stream),
-    .lk_b_epoch (lk_b_epoch),
-    .lk_g_valid (lk_g_valid),
-    .lk_g_key   (lk_g_key),
-    .lk_g_hit   (lk_g_hit),
-    .lk_g_stream(lk_g_stream),
-    .lk_g_epoch (lk_g_epoch),
-    .lk_g_mask  (lk_g_mask),
-    .rcv_epochs (rcv_epochs),
-    .gen_epochs (gen_epochs),
-    .rcv_table  (rcv_table),
-    .gen_table  (gen_table)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .rcv_install    (rcv_install),
+    .gen_install    (gen_install),
+    .inst_index     (inst_index),
+    .inst_valid     (inst_valid),
+    .inst_key       (inst_key),
+    .inst_mask      (inst_mask),
+    .lookup_a_valid (lookup_a_valid),
+    .lookup_a_key   (lookup_a_key),
+    .lookup_a_hit   (lookup_a_hit),
+    .lookup_a_stream(lookup_a_stream),
+    .lookup_a_epoch (lookup_a_epoch),
+    .lookup_b_valid (lookup_b_valid),
+    .lookup_b_key   (lookup_b_key),
+    .lookup_b_hit   (lookup_b_hit),
+    .lookup_b_stream(lookup_b_stream),
+    .lookup_b_epoch (lookup_b_epoch),
+    .lookup_g_valid (lookup_g_valid),
+    .lookup_g_key   (lookup_g_key),
+    .lookup_g_hit   (lookup_g_hit),
+    .lookup_g_stream(lookup_g_stream),
+    .lookup_g_epoch (lookup_g_epoch),
+    .lookup_g_mask  (lookup_g_mask),
+    .rcv_epochs     (rcv_epochs),
+    .gen_epochs     (gen_epochs),
+    .rcv_table      (rcv_table),
+    .gen_table      (gen_table)
 );

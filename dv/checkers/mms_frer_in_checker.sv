@@ -11,19 +11,19 @@ module mms_frer_in_checker (
     input logic [ 3:0] s_tkeep,
     input logic        s_tlast,
     input logic [71:0] s_tuser,
-    input logic        lk_valid,
-    input logic        ev_push,
-    input logic        ev_valid,
-    input logic [24:0] ev_data,
-    input logic        ev_ready,
-    input logic        dec_valid,
-    input logic        dec_pass,
-    input logic        hd_valid,
-    input logic        hd_decided,
-    input logic        hd_pass,
-    input logic [10:0] hd_start,
-    input logic [10:0] hd_len,
-    input logic        hd_pop,
+    input logic        lookup_valid,
+    input logic        event_push,
+    input logic        event_valid,
+    input logic [24:0] event_data,
+    input logic        event_ready,
+    input logic        decision_valid,
+    input logic        decision_pass,
+    input logic        head_valid,
+    input logic        head_decided,
+    input logic        head_pass,
+    input logic [10:0] head_start,
+    input logic [10:0] head_len,
+    input logic        head_pop,
     input logic        rd_en,
     input logic [ 9:0] rd_addr,
     input logic [63:0] rd_data,
@@ -36,12 +36,12 @@ module mms_frer_in_checker (
     input logic        kept,
     input logic [11:0] in_wr_ptr_q,
     input logic [11:0] in_start_ptr_q,
-    input logic [11:0] in_rel_ptr_q,
+    input logic [11:0] in_release_ptr_q,
     input logic [ 5:0] in_alloc_ptr_q,
     input logic [ 5:0] in_desc_ptr_q,
-    input logic [ 5:0] in_ev_ptr_q,
-    input logic [ 5:0] in_dec_ptr_q,
-    input logic [ 5:0] in_hd_ptr_q
+    input logic [ 5:0] in_event_ptr_q,
+    input logic [ 5:0] in_decision_ptr_q,
+    input logic [ 5:0] in_head_ptr_q
 );
 
   // The shared header holds constants for every unit
@@ -53,27 +53,27 @@ module mms_frer_in_checker (
 
   // Queue distances from the head, each at most the depth
   logic [5:0] held, written, issued, decided;
-  assign held    = in_alloc_ptr_q - in_hd_ptr_q;
-  assign written = in_desc_ptr_q - in_hd_ptr_q;
-  assign issued  = in_ev_ptr_q - in_hd_ptr_q;
-  assign decided = in_dec_ptr_q - in_hd_ptr_q;
+  assign held    = in_alloc_ptr_q - in_head_ptr_q;
+  assign written = in_desc_ptr_q - in_head_ptr_q;
+  assign issued  = in_event_ptr_q - in_head_ptr_q;
+  assign decided = in_decision_ptr_q - in_head_ptr_q;
 
   // Buffer ranges in beats: committed frames, then the frame being written
   logic [11:0] used, committed;
-  assign used      = in_wr_ptr_q - in_rel_ptr_q;
-  assign committed = in_start_ptr_q - in_rel_ptr_q;
+  assign used      = in_wr_ptr_q - in_release_ptr_q;
+  assign committed = in_start_ptr_q - in_release_ptr_q;
 
   // A read row must still hold a beat of a committed frame
   logic [10:0] lo_offset, hi_offset;
   logic lo_live, hi_live;
-  assign lo_offset = {rd_addr, 1'b0} - in_rel_ptr_q[10:0];
-  assign hi_offset = {rd_addr, 1'b1} - in_rel_ptr_q[10:0];
+  assign lo_offset = {rd_addr, 1'b0} - in_release_ptr_q[10:0];
+  assign hi_offset = {rd_addr, 1'b1} - in_release_ptr_q[10:0];
   assign lo_live   = {1'b0, lo_offset} < committed;
   assign hi_live   = {1'b0, hi_offset} < committed;
 
   // The head frame's beats must be the oldest committed ones
-  logic [11:0] hd_beats;
-  assign hd_beats = (12'(hd_len) + 12'd3) >> 2;
+  logic [11:0] head_beats;
+  assign head_beats = (12'(head_len) + 12'd3) >> 2;
 
   // AXI4-Stream slave side
   a_tready_in_reset :
@@ -106,7 +106,7 @@ module mms_frer_in_checker (
 
   a_head_at_release :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hd_valid |-> hd_start == in_rel_ptr_q[10:0] && hd_beats <= committed);
+      head_valid |-> head_start == in_release_ptr_q[10:0] && head_beats <= committed);
 
   // Descriptor queue
   a_held_bound :
@@ -120,37 +120,37 @@ module mms_frer_in_checker (
       decided <= issued && issued <= written && written <= held);
 
   a_pop_decided :
-  assert property (@(posedge clk) disable iff (!rst_n) hd_pop |-> hd_valid && hd_decided);
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid && head_decided);
 
   // The head shows its decision from the cycle the decision arrives
   a_head_decided :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hd_valid |-> hd_decided == (decided != 6'd0 || dec_valid));
+      head_valid |-> head_decided == (decided != 6'd0 || decision_valid));
 
   a_valid_written :
-  assert property (@(posedge clk) disable iff (!rst_n) hd_valid == (written != 6'd0));
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid == (written != 6'd0));
 
   // Events in close order, decisions only for issued events
   a_push_after_close :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_push == $past(close && kept));
+  assert property (@(posedge clk) disable iff (!rst_n) event_push == $past(close && kept));
 
   a_event_exists :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_valid |-> issued < written);
+  assert property (@(posedge clk) disable iff (!rst_n) event_valid |-> issued < written);
 
   a_event_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_valid && !ev_ready |=> ev_valid && $stable(
-      ev_data
+      event_valid && !event_ready |=> event_valid && $stable(
+      event_data
   ));
 
   // The event carries a sequence number only for a tagged frame without an
   // encoding error, so events of one frame class compare equal
   a_event_seq_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_valid && !(ev_data[17] && !ev_data[16]) |-> ev_data[15:0] == 16'h0000);
+      event_valid && !(event_data[17] && !event_data[16]) |-> event_data[15:0] == 16'h0000);
 
   a_decision_issued :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> decided < issued);
+  assert property (@(posedge clk) disable iff (!rst_n) decision_valid |-> decided < issued);
 
   // Counter strobes
   a_count_frames :
@@ -158,15 +158,15 @@ module mms_frer_in_checker (
 
   a_count_one_reason :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {cnt_bad, cnt_no_room, cnt_oversize, ev_push}
+      {cnt_bad, cnt_no_room, cnt_oversize, event_push}
   ));
 
   a_count_with_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cnt_bad || cnt_no_room || cnt_oversize || ev_push |-> cnt_frame);
+      cnt_bad || cnt_no_room || cnt_oversize || event_push |-> cnt_frame);
 
   a_lookup_once :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_valid |=> !lk_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |=> !lookup_valid);
 
   // Reference of the kept frames, in close order, and of the beats held in
   // the buffer: those of kept frames not yet popped and those stored so far
@@ -215,16 +215,16 @@ module mms_frer_in_checker (
     front_ok = ref_kept.size() != 0;
     undecided_index = ref_kept.size();
     for (int i = ref_kept.size() - 1; i >= 0; i--) if (!ref_kept[i].decided) undecided_index = i;
-    front_decided = front_ok && (ref_kept[0].decided || (dec_valid && undecided_index == 0));
-    front_pass = front_ok && (ref_kept[0].decided ? ref_kept[0].pass : dec_pass);
+    front_decided = front_ok && (ref_kept[0].decided || (decision_valid && undecided_index == 0));
+    front_pass = front_ok && (ref_kept[0].decided ? ref_kept[0].pass : decision_pass);
     store_free_ok = !(store && ref_held[store_slot]);
-    head_ok = (hd_valid == front_ok) && (!hd_valid || (int'(hd_start) == ref_kept[0].start &&
-                            int'(hd_len) == ref_kept[0].len &&
-                            (!ref_kept[0].decided || (hd_decided && hd_pass == ref_kept[0].pass))));
+    head_ok = (head_valid == front_ok) && (!head_valid || (int'(head_start) == ref_kept[0].start &&
+                            int'(head_len) == ref_kept[0].len &&
+                            (!ref_kept[0].decided || (head_decided && head_pass == ref_kept[0].pass))));
     read_ok = !rd_en || (front_decided && front_pass && ref_rows_read < frame_rows(ref_kept[0]) &&
                          int'(rd_addr) == (ref_kept[0].start / 2 + ref_rows_read) % FR_RX_ROWS);
-    pop_ok = !hd_pop || (front_decided && (front_pass ? (rd_en && ref_rows_read + 1 == frame_rows(
-                                                         ref_kept[0])) : (ref_rows_read == 0)));
+    pop_ok = !head_pop || (front_decided && (front_pass ? (rd_en && ref_rows_read + 1 == frame_rows(
+                                                           ref_kept[0])) : (ref_rows_read == 0)));
     land_ok = !ref_land_valid || ((!ref_land_halves[0] || rd_data[31:0] == ref_land_data[31:0]) &&
                                   (!ref_land_halves[1] || rd_data[63:32] == ref_land_data[63:32]));
   end
@@ -250,12 +250,12 @@ module mms_frer_in_checker (
         ref_rows_read <= ref_rows_read + 1;
       end
 
-      if (dec_valid && undecided_index < ref_kept.size()) begin
+      if (decision_valid && undecided_index < ref_kept.size()) begin
         ref_kept[undecided_index].decided = 1'b1;
-        ref_kept[undecided_index].pass = dec_pass;
+        ref_kept[undecided_index].pass = decision_pass;
       end
 
-      if (hd_pop && front_ok) begin
+      if (head_pop && front_ok) begin
         for (int beat = 0; beat < (ref_kept[0].len + 3) / 4; beat++)
         ref_held[(ref_kept[0].start+beat)%BUF_BEATS] = 1'b0;
         void'(ref_kept.pop_front());
@@ -315,50 +315,50 @@ module mms_frer_in_checker (
   c_oversize :
   cover property (@(posedge clk) disable iff (!rst_n) cnt_oversize);
   c_pop_and_close :
-  cover property (@(posedge clk) disable iff (!rst_n) hd_pop && close && kept);
+  cover property (@(posedge clk) disable iff (!rst_n) head_pop && close && kept);
   c_decision_and_issue :
-  cover property (@(posedge clk) disable iff (!rst_n) dec_valid && ev_valid && ev_ready && ev_push);
+  cover property (@(posedge clk) disable iff (!rst_n) decision_valid && event_valid && event_ready && event_push);
 
 endmodule
 
 bind mms_frer_in mms_frer_in_checker u_in_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_tvalid      (s_tvalid),
-    .s_tready      (s_tready),
-    .s_tdata       (s_tdata),
-    .s_tkeep       (s_tkeep),
-    .s_tlast       (s_tlast),
-    .s_tuser       (s_tuser),
-    .lk_valid      (lk_valid),
-    .ev_push       (ev_push),
-    .ev_valid      (ev_valid),
-    .ev_data       (ev_data),
-    .ev_ready      (ev_ready),
-    .dec_valid     (dec_valid),
-    .dec_pass      (dec_pass),
-    .hd_valid      (hd_valid),
-    .hd_decided    (hd_decided),
-    .hd_pass       (hd_pass),
-    .hd_start      (hd_start),
-    .hd_len        (hd_len),
-    .hd_pop        (hd_pop),
-    .rd_en         (rd_en),
-    .rd_addr       (rd_addr),
-    .rd_data       (rd_data),
-    .cnt_frame     (cnt_frame),
-    .cnt_bad       (cnt_bad),
-    .cnt_no_room   (cnt_no_room),
-    .cnt_oversize  (cnt_oversize),
-    .store         (store),
-    .close         (close),
-    .kept          (kept),
-    .in_wr_ptr_q   (in_wr_ptr_q),
-    .in_start_ptr_q(in_start_ptr_q),
-    .in_rel_ptr_q  (in_rel_ptr_q),
-    .in_alloc_ptr_q(in_alloc_ptr_q),
-    .in_desc_ptr_q (in_desc_ptr_q),
-    .in_ev_ptr_q   (in_ev_ptr_q),
-    .in_dec_ptr_q  (in_dec_ptr_q),
-    .in_hd_ptr_q   (in_hd_ptr_q)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_tvalid         (s_tvalid),
+    .s_tready         (s_tready),
+    .s_tdata          (s_tdata),
+    .s_tkeep          (s_tkeep),
+    .s_tlast          (s_tlast),
+    .s_tuser          (s_tuser),
+    .lookup_valid     (lookup_valid),
+    .event_push       (event_push),
+    .event_valid      (event_valid),
+    .event_data       (event_data),
+    .event_ready      (event_ready),
+    .decision_valid   (decision_valid),
+    .decision_pass    (decision_pass),
+    .head_valid       (head_valid),
+    .head_decided     (head_decided),
+    .head_pass        (head_pass),
+    .head_start       (head_start),
+    .head_len         (head_len),
+    .head_pop         (head_pop),
+    .rd_en            (rd_en),
+    .rd_addr          (rd_addr),
+    .rd_data          (rd_data),
+    .cnt_frame        (cnt_frame),
+    .cnt_bad          (cnt_bad),
+    .cnt_no_room      (cnt_no_room),
+    .cnt_oversize     (cnt_oversize),
+    .store            (store),
+    .close            (close),
+    .kept             (kept),
+    .in_wr_ptr_q      (in_wr_ptr_q),
+    .in_start_ptr_q   (in_start_ptr_q),
+    .in_release_ptr_q (in_release_ptr_q),
+    .in_alloc_ptr_q   (in_alloc_ptr_q),
+    .in_desc_ptr_q    (in_desc_ptr_q),
+    .in_event_ptr_q   (in_event_ptr_q),
+    .in_decision_ptr_q(in_decision_ptr_q),
+    .in_head_ptr_q    (in_head_ptr_q)
 );

@@ -5,23 +5,23 @@
 module mms_frer_rcvy_checker (
     input logic          clk,
     input logic          rst_n,
-    input logic          ev_a_valid,
-    input logic          ev_a_ready,
-    input logic          ev_b_valid,
-    input logic          ev_b_ready,
-    input logic          dec_valid,
-    input logic          dec_port,
-    input logic          dec_pass,
-    input logic          dec_matched,
-    input logic          dec_enc_err,
-    input logic          inst_valid,
-    input logic [   3:0] inst_stream,
+    input logic          event_a_valid,
+    input logic          event_a_ready,
+    input logic          event_b_valid,
+    input logic          event_b_ready,
+    input logic          decision_valid,
+    input logic          decision_port,
+    input logic          decision_pass,
+    input logic          decision_matched,
+    input logic          decision_encoding_err,
+    input logic          install_valid,
+    input logic [   3:0] install_stream,
     input logic          sw_valid,
     input logic          sw_done,
     input logic          iss_frame,
     input logic          iss_port,
     input logic          iss_sw,
-    input logic          iss_exp,
+    input logic          iss_expiry,
     input logic          rcvy_s1_valid_q,
     input logic          rcvy_s1_lock_q,
     input logic [   3:0] rcvy_s1_stream_q,
@@ -52,13 +52,13 @@ module mms_frer_rcvy_checker (
 
   // One event per issue
   a_issue_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({iss_frame, iss_sw, iss_exp}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({iss_frame, iss_sw, iss_expiry}));
 
   a_ready_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_a_ready |-> ev_a_valid && iss_frame && !iss_port);
+  assert property (@(posedge clk) disable iff (!rst_n) event_a_ready |-> event_a_valid && iss_frame && !iss_port);
 
   a_ready_b :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_b_ready |-> ev_b_valid && iss_frame && iss_port);
+  assert property (@(posedge clk) disable iff (!rst_n) event_b_ready |-> event_b_valid && iss_frame && iss_port);
 
   // Interlock: never two events of one stream in the pipeline, which also
   // keeps them out of stages 1 and 2 together
@@ -89,18 +89,18 @@ module mms_frer_rcvy_checker (
   // decisions of a port come in issue order
   a_decision_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      iss_frame |-> ##ISSUE_TO_RESULT dec_valid && dec_port == $past(
+      iss_frame |-> ##ISSUE_TO_RESULT decision_valid && decision_port == $past(
       iss_port, ISSUE_TO_RESULT
   ));
 
   a_decision_source :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) decision_valid |-> $past(
       iss_frame, ISSUE_TO_RESULT
   ));
 
   a_decision_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_valid |-> (!dec_enc_err || (dec_matched && !dec_pass)) && (dec_matched || dec_pass));
+      decision_valid |-> (!decision_encoding_err || (decision_matched && !decision_pass)) && (decision_matched || decision_pass));
 
   // Software events
   a_sw_done_valid :
@@ -123,7 +123,7 @@ module mms_frer_rcvy_checker (
     for (stream = 0; stream < FR_STREAMS; stream++) begin : g_stream
       a_counters_written :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(s3_write && rcvy_s3_stream_q == stream) && !(inst_valid && inst_stream == stream) |=>
+          !(s3_write && rcvy_s3_stream_q == stream) && !(install_valid && install_stream == stream) |=>
           $stable(
           rcvy_cnt_q[stream*RECORD_CNT_W+:RECORD_CNT_W]
       ));
@@ -131,44 +131,44 @@ module mms_frer_rcvy_checker (
   endgenerate
 
   c_decision_discard :
-  cover property (@(posedge clk) disable iff (!rst_n) dec_valid && dec_matched && !dec_pass);
+  cover property (@(posedge clk) disable iff (!rst_n) decision_valid && decision_matched && !decision_pass);
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) iss_frame [* 3] ##1 iss_sw);
   c_stream_in_s3 :
   cover property (@(posedge clk) disable iff (!rst_n)
-      iss_exp && rcvy_s2_valid_q && rcvy_s2_lock_q && rcvy_s1_valid_q && rcvy_s1_lock_q);
+      iss_expiry && rcvy_s2_valid_q && rcvy_s2_lock_q && rcvy_s1_valid_q && rcvy_s1_lock_q);
 
 endmodule
 
 bind mms_frer_rcvy mms_frer_rcvy_checker u_rcvy_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .ev_a_valid      (ev_a_valid),
-    .ev_a_ready      (ev_a_ready),
-    .ev_b_valid      (ev_b_valid),
-    .ev_b_ready      (ev_b_ready),
-    .dec_valid       (dec_valid),
-    .dec_port        (dec_port),
-    .dec_pass        (dec_pass),
-    .dec_matched     (dec_matched),
-    .dec_enc_err     (dec_enc_err),
-    .inst_valid      (inst_valid),
-    .inst_stream     (inst_stream),
-    .sw_valid        (sw_valid),
-    .sw_done         (sw_done),
-    .iss_frame       (iss_frame),
-    .iss_port        (iss_port),
-    .iss_sw          (iss_sw),
-    .iss_exp         (iss_exp),
-    .rcvy_s1_valid_q (rcvy_s1_valid_q),
-    .rcvy_s1_lock_q  (rcvy_s1_lock_q),
-    .rcvy_s1_stream_q(rcvy_s1_stream_q),
-    .rcvy_s2_valid_q (rcvy_s2_valid_q),
-    .rcvy_s2_lock_q  (rcvy_s2_lock_q),
-    .rcvy_s2_stream_q(rcvy_s2_stream_q),
-    .rcvy_s3_stream_q(rcvy_s3_stream_q),
-    .s3_write        (s3_write),
-    .rcvy_cnt_q      (rcvy_cnt_q)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .event_a_valid        (event_a_valid),
+    .event_a_ready        (event_a_ready),
+    .event_b_valid        (event_b_valid),
+    .event_b_ready        (event_b_ready),
+    .decision_valid       (decision_valid),
+    .decision_port        (decision_port),
+    .decision_pass        (decision_pass),
+    .decision_matched     (decision_matched),
+    .decision_encoding_err(decision_encoding_err),
+    .install_valid        (install_valid),
+    .install_stream       (install_stream),
+    .sw_valid             (sw_valid),
+    .sw_done              (sw_done),
+    .iss_frame            (iss_frame),
+    .iss_port             (iss_port),
+    .iss_sw               (iss_sw),
+    .iss_expiry           (iss_expiry),
+    .rcvy_s1_valid_q      (rcvy_s1_valid_q),
+    .rcvy_s1_lock_q       (rcvy_s1_lock_q),
+    .rcvy_s1_stream_q     (rcvy_s1_stream_q),
+    .rcvy_s2_valid_q      (rcvy_s2_valid_q),
+    .rcvy_s2_lock_q       (rcvy_s2_lock_q),
+    .rcvy_s2_stream_q     (rcvy_s2_stream_q),
+    .rcvy_s3_stream_q     (rcvy_s3_stream_q),
+    .s3_write             (s3_write),
+    .rcvy_cnt_q           (rcvy_cnt_q)
 );
 
 // The issue choice has a checker of its own, bound to its own module
@@ -176,22 +176,22 @@ bind mms_frer_rcvy mms_frer_rcvy_checker u_rcvy_checker (
 module mms_frer_rcvy_issue_checker (
     input logic        clk,
     input logic        rst_n,
-    input logic        ev_a_push,
-    input logic        ev_b_push,
+    input logic        event_a_push,
+    input logic        event_b_push,
     input logic        iss_frame,
     input logic        iss_port,
     input logic        iss_sw,
-    input logic        iss_exp,
-    input logic [ 3:0] iss_exp_stream,
-    input logic [ 6:0] iss_coq_wr_q,
-    input logic [ 6:0] iss_coq_rd_q,
-    input logic [15:0] iss_exp_wait_q,
-    input logic [15:0] iss_exp_busy_q,
+    input logic        iss_expiry,
+    input logic [ 3:0] iss_expiry_stream,
+    input logic [ 6:0] iss_close_order_wr_q,
+    input logic [ 6:0] iss_close_order_rd_q,
+    input logic [15:0] iss_expiry_wait_q,
+    input logic [15:0] iss_expiry_busy_q,
     input logic        iss_sw_wait_q,
     input logic        iss_held_q,
     input logic [16:0] iss_held_event_q,
-    input logic [16:0] prio_event,
-    input logic        prio_go,
+    input logic [16:0] priority_event,
+    input logic        priority_go,
     input logic [ 1:0] iss_slot_q
 );
 
@@ -206,16 +206,16 @@ module mms_frer_rcvy_issue_checker (
 
   // Close-order queue
   logic [6:0] level;
-  assign level = iss_coq_wr_q - iss_coq_rd_q;
+  assign level = iss_close_order_wr_q - iss_close_order_rd_q;
 
-  a_coq_bound :
+  a_close_order_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(level) <= FR_ORDER_DEPTH);
 
-  a_coq_no_overflow :
+  a_close_order_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(level) + int'(ev_a_push) + int'(ev_b_push) - int'(iss_frame) <= FR_ORDER_DEPTH);
+      int'(level) + int'(event_a_push) + int'(event_b_push) - int'(iss_frame) <= FR_ORDER_DEPTH);
 
-  a_coq_no_underflow :
+  a_close_order_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) iss_frame |-> level != 7'd0);
 
   // Reference order of closes, A before B in one cycle
@@ -226,8 +226,8 @@ module mms_frer_rcvy_issue_checker (
       model_port.delete();
     end else begin
       if (iss_frame && model_port.size() != 0) void'(model_port.pop_front());
-      if (ev_a_push) model_port.push_back(1'b0);
-      if (ev_b_push) model_port.push_back(1'b1);
+      if (event_a_push) model_port.push_back(1'b0);
+      if (event_b_push) model_port.push_back(1'b1);
     end
   end
 
@@ -237,17 +237,17 @@ module mms_frer_rcvy_issue_checker (
 
   // Waiting and busy expiries are exclusive, and an expiry issues only while waiting
   a_exp_wait_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) (iss_exp_wait_q & iss_exp_busy_q) == 16'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) (iss_expiry_wait_q & iss_expiry_busy_q) == 16'd0);
 
   a_exp_issue_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_exp |-> iss_exp_wait_q[iss_exp_stream]);
+  assert property (@(posedge clk) disable iff (!rst_n) iss_expiry |-> iss_expiry_wait_q[iss_expiry_stream]);
 
   a_sw_issue_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) iss_sw |-> iss_sw_wait_q);
 
   // Reserved slot: a held event issues within two cycles, before the next slot cycle
   a_held_short :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(iss_held_q) |-> ##[0:1] prio_go);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(iss_held_q) |-> ##[0:1] priority_go);
 
   a_held_not_on_slot :
   assert property (@(posedge clk) disable iff (!rst_n) iss_held_q |-> iss_slot_q != 2'd3);
@@ -257,51 +257,51 @@ module mms_frer_rcvy_issue_checker (
 
   a_prio_issues :
   assert property (@(posedge clk) disable iff (!rst_n)
-      prio_go |-> (iss_sw == prio_event[FR_STREAMS]) && (iss_exp == |prio_event[FR_STREAMS-1:0]));
+      priority_go |-> (iss_sw == priority_event[FR_STREAMS]) && (iss_expiry == |priority_event[FR_STREAMS-1:0]));
 
   genvar stream;
   generate
     for (stream = 0; stream < FR_STREAMS; stream++) begin : g_stream
       a_exp_bound :
       assert property (@(posedge clk) disable iff (!rst_n) $rose(
-          iss_exp_wait_q[stream]
-      ) |-> ##[1:EXP_WAIT_BOUND] !iss_exp_wait_q[stream]);
+          iss_expiry_wait_q[stream]
+      ) |-> ##[1:EXP_WAIT_BOUND] !iss_expiry_wait_q[stream]);
     end
   endgenerate
 
   c_held :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(iss_held_q));
   c_all_expired :
-  cover property (@(posedge clk) disable iff (!rst_n) &iss_exp_wait_q);
-  c_coq_full :
+  cover property (@(posedge clk) disable iff (!rst_n) &iss_expiry_wait_q);
+  c_close_order_full :
   cover property (@(posedge clk) disable iff (!rst_n) int'(level) == FR_ORDER_DEPTH);
-  c_coq_nearly_full :
+  c_close_order_nearly_full :
   cover property (@(posedge clk) disable iff (!rst_n) int'(level) == FR_ORDER_DEPTH - 1);
   c_sw_and_expiries :
-  cover property (@(posedge clk) disable iff (!rst_n) iss_sw_wait_q && (|iss_exp_wait_q));
+  cover property (@(posedge clk) disable iff (!rst_n) iss_sw_wait_q && (|iss_expiry_wait_q));
 
 endmodule
 
 bind mms_frer_rcvy_issue mms_frer_rcvy_issue_checker u_rcvy_issue_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .ev_a_push       (ev_a_push),
-    .ev_b_push       (ev_b_push),
-    .iss_frame       (iss_frame),
-    .iss_port        (iss_port),
-    .iss_sw          (iss_sw),
-    .iss_exp         (iss_exp),
-    .iss_exp_stream  (iss_exp_stream),
-    .iss_coq_wr_q    (iss_coq_wr_q),
-    .iss_coq_rd_q    (iss_coq_rd_q),
-    .iss_exp_wait_q  (iss_exp_wait_q),
-    .iss_exp_busy_q  (iss_exp_busy_q),
-    .iss_sw_wait_q   (iss_sw_wait_q),
-    .iss_held_q      (iss_held_q),
-    .iss_held_event_q(iss_held_event_q),
-    .prio_event      (prio_event),
-    .prio_go         (prio_go),
-    .iss_slot_q      (iss_slot_q)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .event_a_push        (event_a_push),
+    .event_b_push        (event_b_push),
+    .iss_frame           (iss_frame),
+    .iss_port            (iss_port),
+    .iss_sw              (iss_sw),
+    .iss_expiry          (iss_expiry),
+    .iss_expiry_stream   (iss_expiry_stream),
+    .iss_close_order_wr_q(iss_close_order_wr_q),
+    .iss_close_order_rd_q(iss_close_order_rd_q),
+    .iss_expiry_wait_q   (iss_expiry_wait_q),
+    .iss_expiry_busy_q   (iss_expiry_busy_q),
+    .iss_sw_wait_q       (iss_sw_wait_q),
+    .iss_held_q          (iss_held_q),
+    .iss_held_event_q    (iss_held_event_q),
+    .priority_event      (priority_event),
+    .priority_go         (priority_go),
+    .iss_slot_q          (iss_slot_q)
 );
 /* verilator lint_on DECLFILENAME */
 
@@ -311,28 +311,28 @@ bind mms_frer_rcvy_issue mms_frer_rcvy_issue_checker u_rcvy_issue_checker (
 module mms_frer_rcvy_model_checker (
     input logic          clk,
     input logic          rst_n,
-    input logic [  24:0] ev_a_data,
-    input logic [  24:0] ev_b_data,
+    input logic [  24:0] event_a_data,
+    input logic [  24:0] event_b_data,
     input logic          iss_frame,
     input logic          iss_port,
     input logic          iss_sw,
-    input logic          iss_exp,
-    input logic [   3:0] iss_exp_stream,
+    input logic          iss_expiry,
+    input logic [   3:0] iss_expiry_stream,
     input logic [   1:0] iss_sw_op,
     input logic [   3:0] iss_sw_stream,
     input logic [   2:0] iss_sw_index,
     input logic [  31:0] rcv_epochs,
-    input logic          inst_valid,
-    input logic [   3:0] inst_stream,
+    input logic          install_valid,
+    input logic [   3:0] install_stream,
     input logic [  95:0] cfg_hist_len,
     input logic [ 255:0] cfg_reset_ticks,
     input logic [  15:0] cfg_take_no_seq,
     input logic [  19:0] cfg_tick_cycles,
     input logic          cfg_tick_restart,
-    input logic          dec_valid,
-    input logic          dec_pass,
-    input logic          dec_matched,
-    input logic          dec_enc_err,
+    input logic          decision_valid,
+    input logic          decision_pass,
+    input logic          decision_matched,
+    input logic          decision_encoding_err,
     input logic          sw_done,
     input logic [  31:0] sw_rdata,
     input logic [  15:0] rcvy_take_any_q,
@@ -518,12 +518,12 @@ module mms_frer_rcvy_model_checker (
       // Decisions and answers, against the model in issue order
       decision_ok = 1'b1;
       once_ok = 1'b1;
-      if (dec_valid) begin
+      if (decision_valid) begin
         decision_t d;
         d = decisions.pop_front();
-        decision_ok = (dec_pass == d.pass) && (dec_matched == d.matched) &&
-            (dec_enc_err == d.enc_err);
-        if (d.counted && dec_pass) begin
+        decision_ok = (decision_pass == d.pass) && (decision_matched == d.matched) &&
+            (decision_encoding_err == d.enc_err);
+        if (d.counted && decision_pass) begin
           int length;
           length = int'(cfg_hist_len[d.stream*6+:6]);
           if (passed_generation[d.stream] != d.generation) begin
@@ -565,13 +565,13 @@ module mms_frer_rcvy_model_checker (
         decision_t d;
         int s;
         bit hit;
-        s = int'(held_data[FR_EV_STREAM_LSB+:FR_STREAM_W]);
-        hit = held_data[FR_EV_HIT];
-        d.matched = hit && (held_data[FR_EV_EPOCH_LSB+:FR_EPOCH_W] == rcv_epochs[s*2+:2]);
-        d.enc_err = d.matched && held_data[FR_EV_ENC_ERR];
+        s = int'(held_data[FR_EVENT_STREAM_LSB+:FR_STREAM_W]);
+        hit = held_data[FR_EVENT_HIT];
+        d.matched = hit && (held_data[FR_EVENT_EPOCH_LSB+:FR_EPOCH_W] == rcv_epochs[s*2+:2]);
+        d.enc_err = d.matched && held_data[FR_EVENT_ENCODING_ERR];
         d.stream = s;
-        d.seq = held_data[FR_EV_SEQ_LSB+:FR_SEQ_W];
-        d.counted = d.matched && !d.enc_err && held_data[FR_EV_TAGGED];
+        d.seq = held_data[FR_EVENT_SEQ_LSB+:FR_SEQ_W];
+        d.counted = d.matched && !d.enc_err && held_data[FR_EVENT_TAGGED];
         d.pass = !d.matched;
         if (d.matched && !d.enc_err) begin
           prior[s] = model[s];
@@ -580,7 +580,7 @@ module mms_frer_rcvy_model_checker (
             model[s],
             int'(cfg_hist_len[s*6+:6]),
             cfg_take_no_seq[s],
-            held_data[FR_EV_TAGGED],
+            held_data[FR_EVENT_TAGGED],
             d.seq,
             reload
           );
@@ -638,9 +638,9 @@ module mms_frer_rcvy_model_checker (
       end
 
       // An install resets its stream after every event issued before it
-      if (inst_valid) begin
+      if (install_valid) begin
         int s;
-        s = int'(inst_stream);
+        s = int'(install_stream);
         model[s] = reset_record();
         prior[s] = model[s];
         flight[s] = 0;
@@ -652,10 +652,10 @@ module mms_frer_rcvy_model_checker (
 
       held_frame = iss_frame;
       held_sw = iss_sw;
-      held_exp = iss_exp;
-      held_data = iss_port ? ev_b_data : ev_a_data;
+      held_exp = iss_expiry;
+      held_data = iss_port ? event_b_data : event_a_data;
       held_op = iss_sw_op;
-      held_stream = iss_sw ? iss_sw_stream : iss_exp_stream;
+      held_stream = iss_sw ? iss_sw_stream : iss_expiry_stream;
       held_index = iss_sw_index;
     end
   end
@@ -675,35 +675,35 @@ module mms_frer_rcvy_model_checker (
 endmodule
 
 bind mms_frer_rcvy mms_frer_rcvy_model_checker u_rcvy_model_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .ev_a_data       (ev_a_data),
-    .ev_b_data       (ev_b_data),
-    .iss_frame       (iss_frame),
-    .iss_port        (iss_port),
-    .iss_sw          (iss_sw),
-    .iss_exp         (iss_exp),
-    .iss_exp_stream  (iss_exp_stream),
-    .iss_sw_op       (iss_sw_op),
-    .iss_sw_stream   (iss_sw_stream),
-    .iss_sw_index    (iss_sw_index),
-    .rcv_epochs      (rcv_epochs),
-    .inst_valid      (inst_valid),
-    .inst_stream     (inst_stream),
-    .cfg_hist_len    (cfg_hist_len),
-    .cfg_reset_ticks (cfg_reset_ticks),
-    .cfg_take_no_seq (cfg_take_no_seq),
-    .cfg_tick_cycles (cfg_tick_cycles),
-    .cfg_tick_restart(cfg_tick_restart),
-    .dec_valid       (dec_valid),
-    .dec_pass        (dec_pass),
-    .dec_matched     (dec_matched),
-    .dec_enc_err     (dec_enc_err),
-    .sw_done         (sw_done),
-    .sw_rdata        (sw_rdata),
-    .rcvy_take_any_q (rcvy_take_any_q),
-    .rcvy_recov_seq_q(rcvy_recov_seq_q),
-    .rcvy_hist_q     (rcvy_hist_q),
-    .rcvy_cnt_q      (rcvy_cnt_q)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .event_a_data         (event_a_data),
+    .event_b_data         (event_b_data),
+    .iss_frame            (iss_frame),
+    .iss_port             (iss_port),
+    .iss_sw               (iss_sw),
+    .iss_expiry           (iss_expiry),
+    .iss_expiry_stream    (iss_expiry_stream),
+    .iss_sw_op            (iss_sw_op),
+    .iss_sw_stream        (iss_sw_stream),
+    .iss_sw_index         (iss_sw_index),
+    .rcv_epochs           (rcv_epochs),
+    .install_valid        (install_valid),
+    .install_stream       (install_stream),
+    .cfg_hist_len         (cfg_hist_len),
+    .cfg_reset_ticks      (cfg_reset_ticks),
+    .cfg_take_no_seq      (cfg_take_no_seq),
+    .cfg_tick_cycles      (cfg_tick_cycles),
+    .cfg_tick_restart     (cfg_tick_restart),
+    .decision_valid       (decision_valid),
+    .decision_pass        (decision_pass),
+    .decision_matched     (decision_matched),
+    .decision_encoding_err(decision_encoding_err),
+    .sw_done              (sw_done),
+    .sw_rdata             (sw_rdata),
+    .rcvy_take_any_q      (rcvy_take_any_q),
+    .rcvy_recov_seq_q     (rcvy_recov_seq_q),
+    .rcvy_hist_q          (rcvy_hist_q),
+    .rcvy_cnt_q           (rcvy_cnt_q)
 );
 /* verilator lint_on DECLFILENAME */

@@ -23,8 +23,8 @@ module mms_frer_regs_checker (
     input logic [  95:0] cfg_hist_len,
     input logic [ 255:0] cfg_reset_ticks,
     input logic [  15:0] cfg_take_no_seq,
-    input logic          rcv_inst,
-    input logic          gen_inst,
+    input logic          rcv_install,
+    input logic          gen_install,
     input logic [   3:0] inst_index,
     input logic          inst_valid,
     input logic [  60:0] inst_key,
@@ -49,11 +49,11 @@ module mms_frer_regs_checker (
     input logic          b_cnt_bad,
     input logic          b_cnt_no_room,
     input logic          b_cnt_oversize,
-    input logic          dec_valid,
-    input logic          dec_port,
-    input logic          dec_pass,
-    input logic          dec_matched,
-    input logic          dec_enc_err,
+    input logic          decision_valid,
+    input logic          decision_port,
+    input logic          decision_pass,
+    input logic          decision_matched,
+    input logic          decision_encoding_err,
     input logic          gen_cnt_frame,
     input logic          gen_cnt_abort,
     input logic          gen_cnt_len_err,
@@ -272,15 +272,15 @@ module mms_frer_regs_checker (
 
   // Installs, at the edge that completes the INSTALL write
   a_rcv_install :
-  assert property (@(posedge clk) disable iff (!rst_n) rcv_inst == (wr && word_addr == FR_REG_RCV_INSTALL));
+  assert property (@(posedge clk) disable iff (!rst_n) rcv_install == (wr && word_addr == FR_REG_RCV_INSTALL));
 
   a_gen_install :
-  assert property (@(posedge clk) disable iff (!rst_n) gen_inst == (wr && word_addr == FR_REG_GEN_INSTALL));
+  assert property (@(posedge clk) disable iff (!rst_n) gen_install == (wr && word_addr == FR_REG_GEN_INSTALL));
 
   a_install_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rcv_inst || gen_inst |-> inst_index == pwdata[3:0] && inst_valid == pwdata[FR_INSTALL_VALID] &&
-      (inst_key[FR_KEY_VLAN] || inst_key[FR_VID_W-1:0] == '0) && (gen_inst || inst_mask == '0));
+      rcv_install || gen_install |-> inst_index == pwdata[3:0] && inst_valid == pwdata[FR_INSTALL_VALID] &&
+      (inst_key[FR_KEY_VLAN] || inst_key[FR_VID_W-1:0] == '0) && (gen_install || inst_mask == '0));
 
   // Configuration
   logic [412:0] settings_now;
@@ -364,11 +364,11 @@ module mms_frer_regs_checker (
   logic [FR_STREAMS-1:0] sent_event_q;
   logic [FR_STREAMS-1:0] sent_restart;
   logic [FR_STREAMS-1:0] sent_restart_q;
-  logic dec_a;
-  logic dec_b;
+  logic decision_a;
+  logic decision_b;
 
-  assign dec_a = dec_valid && !dec_port;
-  assign dec_b = dec_valid && dec_port;
+  assign decision_a = decision_valid && !decision_port;
+  assign decision_b = decision_valid && decision_port;
   assign cnt_event = {
     b_cnt_skipped,
     b_cnt_sent,
@@ -378,14 +378,14 @@ module mms_frer_regs_checker (
     gen_cnt_len_err,
     gen_cnt_abort,
     gen_cnt_frame,
-    dec_b && dec_pass && !dec_matched,
-    dec_b && dec_enc_err,
+    decision_b && decision_pass && !decision_matched,
+    decision_b && decision_encoding_err,
     b_cnt_oversize,
     b_cnt_no_room,
     b_cnt_bad,
     b_cnt_frame,
-    dec_a && dec_pass && !dec_matched,
-    dec_a && dec_enc_err,
+    decision_a && decision_pass && !decision_matched,
+    decision_a && decision_encoding_err,
     a_cnt_oversize,
     a_cnt_no_room,
     a_cnt_bad,
@@ -393,7 +393,7 @@ module mms_frer_regs_checker (
   };
 
   for (genvar i = 0; i < FR_STREAMS; i++) begin : g_sent_restart
-    assign sent_restart[i] = gen_inst && inst_index == 4'(i);
+    assign sent_restart[i] = gen_install && inst_index == 4'(i);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -471,72 +471,72 @@ module mms_frer_regs_checker (
   c_clear_with_event :
   cover property (@(posedge clk) disable iff (!rst_n) cnt_clear && cnt_event_q != '0);
   c_install_with_sent :
-  cover property (@(posedge clk) disable iff (!rst_n) gen_inst && gen_cnt_sent_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) gen_install && gen_cnt_sent_valid);
 
 endmodule
 
 bind mms_frer_regs mms_frer_regs_checker u_regs_checker (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .psel               (psel),
-    .penable            (penable),
-    .pwrite             (pwrite),
-    .paddr              (paddr),
-    .pwdata             (pwdata),
-    .prdata             (prdata),
-    .pready             (pready),
-    .pslverr            (pslverr),
-    .cfg_rcv_en         (cfg_rcv_en),
-    .cfg_gen_en         (cfg_gen_en),
-    .cfg_strip          (cfg_strip),
-    .cfg_default_ports  (cfg_default_ports),
-    .cfg_tick_cycles    (cfg_tick_cycles),
-    .cfg_tick_restart   (cfg_tick_restart),
-    .cfg_stall_cycles   (cfg_stall_cycles),
-    .cfg_hist_len       (cfg_hist_len),
-    .cfg_reset_ticks    (cfg_reset_ticks),
-    .cfg_take_no_seq    (cfg_take_no_seq),
-    .rcv_inst           (rcv_inst),
-    .gen_inst           (gen_inst),
-    .inst_index         (inst_index),
-    .inst_valid         (inst_valid),
-    .inst_key           (inst_key),
-    .inst_mask          (inst_mask),
-    .rcv_table          (rcv_table),
-    .gen_table          (gen_table),
-    .rcv_epochs         (rcv_epochs),
-    .gen_epochs         (gen_epochs),
-    .gen_seq            (gen_seq),
-    .discard_mode       (discard_mode),
-    .sw_valid           (sw_valid),
-    .sw_op              (sw_op),
-    .sw_stream          (sw_stream),
-    .sw_index           (sw_index),
-    .sw_done            (sw_done),
-    .sw_rdata           (sw_rdata),
-    .a_cnt_frame        (a_cnt_frame),
-    .a_cnt_bad          (a_cnt_bad),
-    .a_cnt_no_room      (a_cnt_no_room),
-    .a_cnt_oversize     (a_cnt_oversize),
-    .b_cnt_frame        (b_cnt_frame),
-    .b_cnt_bad          (b_cnt_bad),
-    .b_cnt_no_room      (b_cnt_no_room),
-    .b_cnt_oversize     (b_cnt_oversize),
-    .dec_valid          (dec_valid),
-    .dec_port           (dec_port),
-    .dec_pass           (dec_pass),
-    .dec_matched        (dec_matched),
-    .dec_enc_err        (dec_enc_err),
-    .gen_cnt_frame      (gen_cnt_frame),
-    .gen_cnt_abort      (gen_cnt_abort),
-    .gen_cnt_len_err    (gen_cnt_len_err),
-    .gen_cnt_unmatched  (gen_cnt_unmatched),
-    .gen_cnt_sent_valid (gen_cnt_sent_valid),
-    .gen_cnt_sent_stream(gen_cnt_sent_stream),
-    .a_cnt_sent         (a_cnt_sent),
-    .a_cnt_skipped      (a_cnt_skipped),
-    .b_cnt_sent         (b_cnt_sent),
-    .b_cnt_skipped      (b_cnt_skipped),
-    .cnt_value          (cnt_value),
-    .sent_value         (sent_value)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .psel                 (psel),
+    .penable              (penable),
+    .pwrite               (pwrite),
+    .paddr                (paddr),
+    .pwdata               (pwdata),
+    .prdata               (prdata),
+    .pready               (pready),
+    .pslverr              (pslverr),
+    .cfg_rcv_en           (cfg_rcv_en),
+    .cfg_gen_en           (cfg_gen_en),
+    .cfg_strip            (cfg_strip),
+    .cfg_default_ports    (cfg_default_ports),
+    .cfg_tick_cycles      (cfg_tick_cycles),
+    .cfg_tick_restart     (cfg_tick_restart),
+    .cfg_stall_cycles     (cfg_stall_cycles),
+    .cfg_hist_len         (cfg_hist_len),
+    .cfg_reset_ticks      (cfg_reset_ticks),
+    .cfg_take_no_seq      (cfg_take_no_seq),
+    .rcv_install          (rcv_install),
+    .gen_install          (gen_install),
+    .inst_index           (inst_index),
+    .inst_valid           (inst_valid),
+    .inst_key             (inst_key),
+    .inst_mask            (inst_mask),
+    .rcv_table            (rcv_table),
+    .gen_table            (gen_table),
+    .rcv_epochs           (rcv_epochs),
+    .gen_epochs           (gen_epochs),
+    .gen_seq              (gen_seq),
+    .discard_mode         (discard_mode),
+    .sw_valid             (sw_valid),
+    .sw_op                (sw_op),
+    .sw_stream            (sw_stream),
+    .sw_index             (sw_index),
+    .sw_done              (sw_done),
+    .sw_rdata             (sw_rdata),
+    .a_cnt_frame          (a_cnt_frame),
+    .a_cnt_bad            (a_cnt_bad),
+    .a_cnt_no_room        (a_cnt_no_room),
+    .a_cnt_oversize       (a_cnt_oversize),
+    .b_cnt_frame          (b_cnt_frame),
+    .b_cnt_bad            (b_cnt_bad),
+    .b_cnt_no_room        (b_cnt_no_room),
+    .b_cnt_oversize       (b_cnt_oversize),
+    .decision_valid       (decision_valid),
+    .decision_port        (decision_port),
+    .decision_pass        (decision_pass),
+    .decision_matched     (decision_matched),
+    .decision_encoding_err(decision_encoding_err),
+    .gen_cnt_frame        (gen_cnt_frame),
+    .gen_cnt_abort        (gen_cnt_abort),
+    .gen_cnt_len_err      (gen_cnt_len_err),
+    .gen_cnt_unmatched    (gen_cnt_unmatched),
+    .gen_cnt_sent_valid   (gen_cnt_sent_valid),
+    .gen_cnt_sent_stream  (gen_cnt_sent_stream),
+    .a_cnt_sent           (a_cnt_sent),
+    .a_cnt_skipped        (a_cnt_skipped),
+    .b_cnt_sent           (b_cnt_sent),
+    .b_cnt_skipped        (b_cnt_skipped),
+    .cnt_value            (cnt_value),
+    .sent_value           (sent_value)
 );

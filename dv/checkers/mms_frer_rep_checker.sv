@@ -19,10 +19,10 @@ module mms_frer_rep_checker (
     input logic        discard_mode,
     input logic        cnt_sent,
     input logic        cnt_skipped,
-    input logic        rep_q0_valid_q,
-    input logic        rep_q1_valid_q,
+    input logic        rep_front_valid_q,
+    input logic        rep_back_valid_q,
     input logic [ 2:0] rep_fifo_count_q,
-    input logic [ 2:0] avail,
+    input logic [ 2:0] available,
     input logic        fifo_pop,
     input logic        fetch_next,
     input logic        rep_flush_q
@@ -226,10 +226,10 @@ module mms_frer_rep_checker (
   assert property (@(posedge clk) disable iff (!rst_n) int'(rep_fifo_count_q) <= FIFO_DEPTH);
 
   a_no_pop_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> avail != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> available != '0);
 
   a_queue_order :
-  assert property (@(posedge clk) disable iff (!rst_n) rep_q1_valid_q |-> rep_q0_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n) rep_back_valid_q |-> rep_front_valid_q);
 
   c_discard_cut :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(discard_mode) && !m_tlast);
@@ -250,27 +250,27 @@ module mms_frer_rep_checker (
 endmodule
 
 bind mms_frer_rep mms_frer_rep_checker u_rep_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .cfg_stall_cycles(cfg_stall_cycles),
-    .desc_tail       (desc_tail),
-    .desc_ptr        (desc_ptr),
-    .rd_slot_mine    (rd_slot_mine),
-    .rd_en           (rd_en),
-    .m_tvalid        (m_tvalid),
-    .m_tready        (m_tready),
-    .m_tdata         (m_tdata),
-    .m_tkeep         (m_tkeep),
-    .m_tlast         (m_tlast),
-    .m_tuser         (m_tuser),
-    .discard_mode    (discard_mode),
-    .cnt_sent        (cnt_sent),
-    .cnt_skipped     (cnt_skipped),
-    .rep_q0_valid_q  (rep_q0_valid_q),
-    .rep_q1_valid_q  (rep_q1_valid_q),
-    .rep_fifo_count_q(rep_fifo_count_q),
-    .avail           (avail),
-    .fifo_pop        (fifo_pop),
-    .fetch_next      (fetch_next),
-    .rep_flush_q     (rep_flush_q)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cfg_stall_cycles (cfg_stall_cycles),
+    .desc_tail        (desc_tail),
+    .desc_ptr         (desc_ptr),
+    .rd_slot_mine     (rd_slot_mine),
+    .rd_en            (rd_en),
+    .m_tvalid         (m_tvalid),
+    .m_tready         (m_tready),
+    .m_tdata          (m_tdata),
+    .m_tkeep          (m_tkeep),
+    .m_tlast          (m_tlast),
+    .m_tuser          (m_tuser),
+    .discard_mode     (discard_mode),
+    .cnt_sent         (cnt_sent),
+    .cnt_skipped      (cnt_skipped),
+    .rep_front_valid_q(rep_front_valid_q),
+    .rep_back_valid_q (rep_back_valid_q),
+    .rep_fifo_count_q (rep_fifo_count_q),
+    .available        (available),
+    .fifo_pop         (fifo_pop),
+    .fetch_next       (fetch_next),
+    .rep_flush_q      (rep_flush_q)
 );

@@ -89,8 +89,8 @@ module mms_frer_send_checker (
     int unsigned tag_pos;
     frame.start = start;
     frame.len   = len;
-    frame.mask  = desc[FR_GD_MASK_LSB+:FR_MASK_W];
-    frame.tag   = desc[FR_GD_TAG];
+    frame.mask  = desc[FR_GEN_DESC_MASK_LSB+:FR_MASK_W];
+    frame.tag   = desc[FR_GEN_DESC_TAG];
     for (int beat = 0; beat < (len + 3) / 4; beat++) begin
       frame.beats.push_back(ref_data[(start+beat)%BUF_BEATS]);
     end
@@ -100,13 +100,13 @@ module mms_frer_send_checker (
     tag_pos = (len >= 16 && stored[12] == 8'h81 && stored[13] == 8'h00) ? 16 : 12;
     // A tag position equal to the length puts the R-TAG at the end
     for (int octet = 0; octet <= len; octet++) begin
-      if (desc[FR_GD_TAG] && octet == tag_pos) begin
+      if (desc[FR_GEN_DESC_TAG] && octet == tag_pos) begin
         frame.octets.push_back(8'hF1);
         frame.octets.push_back(8'hC1);
         frame.octets.push_back(8'h00);
         frame.octets.push_back(8'h00);
-        frame.octets.push_back(desc[FR_GD_SEQ_LSB+8+:8]);
-        frame.octets.push_back(desc[FR_GD_SEQ_LSB+:8]);
+        frame.octets.push_back(desc[FR_GEN_DESC_SEQ_LSB+8+:8]);
+        frame.octets.push_back(desc[FR_GEN_DESC_SEQ_LSB+:8]);
       end
       if (octet < len) frame.octets.push_back(stored[octet]);
     end
@@ -180,8 +180,8 @@ module mms_frer_send_checker (
   always_comb begin
     store_free_ok = !(wr_valid && ref_held[write_slot]);
     commit_ok = !commit || (ref_closed_len.size() != 0 &&
-        int'(commit_desc[FR_GD_LEN_LSB+:FR_LEN_W]) == ref_closed_len[0] &&
-        (!ref_end_known || int'(commit_desc[FR_GD_START_LSB+:FR_GEN_BEAT_W]) == ref_end));
+        int'(commit_desc[FR_GEN_DESC_LEN_LSB+:FR_LEN_W]) == ref_closed_len[0] &&
+        (!ref_end_known || int'(commit_desc[FR_GEN_DESC_START_LSB+:FR_GEN_BEAT_W]) == ref_end));
     for (int port = 0; port < 2; port++) begin
       egress_ok[port] = 1'b1;
       if (m_beat[port] && out_checked[port]) begin
@@ -235,8 +235,8 @@ module mms_frer_send_checker (
         if (commit) begin
           new_frame = expected_frame(
             commit_desc,
-            int'(commit_desc[FR_GD_START_LSB+:FR_GEN_BEAT_W]),
-            int'(commit_desc[FR_GD_LEN_LSB+:FR_LEN_W])
+            int'(commit_desc[FR_GEN_DESC_START_LSB+:FR_GEN_BEAT_W]),
+            int'(commit_desc[FR_GEN_DESC_LEN_LSB+:FR_LEN_W])
           );
           for (int beat = 0; beat < (new_frame.len + 3) / 4; beat++) begin
             ref_held[(new_frame.start+beat)%BUF_BEATS] = 1'b1;
@@ -327,9 +327,9 @@ bind mms_frer mms_frer_send_checker u_send_checker (
     .wr_valid(u_gen.gen_wr_valid_q),
     .wr_beat(u_gen.gen_wr_beat_q),
     .wr_data(u_gen.gen_wr_data_q),
-    .close_valid(u_gen.gen_cm2_valid_q),
-    .commit(u_gen.cm_commit),
-    .commit_desc(u_gen.cm_desc),
+    .close_valid(u_gen.gen_commit_valid_s2),
+    .commit(u_gen.commit_write),
+    .commit_desc(u_gen.commit_desc),
     .release_go(u_gen.release_go),
     .m_a_tvalid(m_a_tvalid),
     .m_a_tready(m_a_tready),
@@ -351,10 +351,10 @@ bind mms_frer mms_frer_send_checker u_send_checker (
     }),
     .fetch_meta0({u_rep_b.fetch_meta0, u_rep_a.fetch_meta0}),
     .fetch_meta1({u_rep_b.fetch_meta1, u_rep_a.fetch_meta1}),
-    .fetch_slot0({u_rep_b.q0_bp, u_rep_a.q0_bp}),
+    .fetch_slot0({u_rep_b.front_beat, u_rep_a.front_beat}),
     .fetch_slot1({
-      u_rep_b.fetch_next ? u_rep_b.q1_bp : u_rep_b.q0_bp + 10'd1,
-      u_rep_a.fetch_next ? u_rep_a.q1_bp : u_rep_a.q0_bp + 10'd1
+      u_rep_b.fetch_next ? u_rep_b.back_beat : u_rep_b.front_beat + 10'd1,
+      u_rep_a.fetch_next ? u_rep_a.back_beat : u_rep_a.front_beat + 10'd1
     }),
     .land_data0({u_rep_b.in0_data, u_rep_a.in0_data}),
     .land_data1(gen_rd_data[63:32])

@@ -67,13 +67,13 @@ module mms_frer_rcvy_formal (
 
   // Install epochs, as the recovery table keeps them
   logic [31:0] epochs_q;
-  wire inst_valid = inst_choice;
-  wire [3:0] inst_stream = inst_stream_choice;
-  wire track_install = inst_valid && (inst_stream == track_k);
+  wire install_valid = inst_choice;
+  wire [3:0] install_stream = inst_stream_choice;
+  wire track_install = install_valid && (install_stream == track_k);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) epochs_q <= 32'd0;
-    else if (inst_valid) epochs_q[inst_stream*2+:2] <= epochs_q[inst_stream*2+:2] + 2'd1;
+    else if (install_valid) epochs_q[install_stream*2+:2] <= epochs_q[install_stream*2+:2] + 2'd1;
   end
 
   // The table epoch of the tracked stream after this edge
@@ -83,27 +83,27 @@ module mms_frer_rcvy_formal (
   // the head event, with free fields, only while it has one.
   logic [1:0] a_pending_q;
   logic [1:0] b_pending_q;
-  wire ev_a_ready;
-  wire ev_b_ready;
-  wire ev_a_push = a_push_choice && (a_pending_q != PENDING_LIMIT);
-  wire ev_b_push = b_push_choice && (b_pending_q != PENDING_LIMIT);
-  wire ev_a_valid = a_valid_choice && (a_pending_q != 2'd0);
-  wire ev_b_valid = b_valid_choice && (b_pending_q != 2'd0);
+  wire event_a_ready;
+  wire event_b_ready;
+  wire event_a_push = a_push_choice && (a_pending_q != PENDING_LIMIT);
+  wire event_b_push = b_push_choice && (b_pending_q != PENDING_LIMIT);
+  wire event_a_valid = a_valid_choice && (a_pending_q != 2'd0);
+  wire event_b_valid = b_valid_choice && (b_pending_q != 2'd0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a_pending_q <= 2'd0;
       b_pending_q <= 2'd0;
     end else begin
-      a_pending_q <= a_pending_q + {1'b0, ev_a_push} - {1'b0, ev_a_ready};
-      b_pending_q <= b_pending_q + {1'b0, ev_b_push} - {1'b0, ev_b_ready};
+      a_pending_q <= a_pending_q + {1'b0, event_a_push} - {1'b0, event_a_ready};
+      b_pending_q <= b_pending_q + {1'b0, event_b_push} - {1'b0, event_b_ready};
     end
   end
 
   // An encoding error is always tagged
   always_comb begin
-    assume (!a_data_choice[FR_EV_ENC_ERR] || a_data_choice[FR_EV_TAGGED]);
-    assume (!b_data_choice[FR_EV_ENC_ERR] || b_data_choice[FR_EV_TAGGED]);
+    assume (!a_data_choice[FR_EVENT_ENCODING_ERR] || a_data_choice[FR_EVENT_TAGGED]);
+    assume (!b_data_choice[FR_EVENT_ENCODING_ERR] || b_data_choice[FR_EVENT_TAGGED]);
   end
 
   // APB events: held until sw_done and low for at least one cycle after it,
@@ -115,11 +115,11 @@ module mms_frer_rcvy_formal (
   logic [2:0] sw_index_q;
   wire sw_done;
   wire [31:0] sw_rdata;
-  wire sw_start = sw_choice && !sw_valid_q && !inst_valid;
+  wire sw_start = sw_choice && !sw_valid_q && !install_valid;
 
   always_comb begin
     if (sw_start) assume (sw_op_choice != 2'd3);
-    if (inst_valid) assume (!sw_valid_q);
+    if (install_valid) assume (!sw_valid_q);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -140,61 +140,61 @@ module mms_frer_rcvy_formal (
 
   wire restart = restart_choice;
 
-  wire dec_valid;
-  wire dec_port;
-  wire dec_pass;
-  wire dec_matched;
-  wire dec_enc_err;
+  wire decision_valid;
+  wire decision_port;
+  wire decision_pass;
+  wire decision_matched;
+  wire decision_encoding_err;
 
   mms_frer_rcvy dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .ev_a_push       (ev_a_push),
-      .ev_a_valid      (ev_a_valid),
-      .ev_a_data       (a_data_choice),
-      .ev_a_ready      (ev_a_ready),
-      .ev_b_push       (ev_b_push),
-      .ev_b_valid      (ev_b_valid),
-      .ev_b_data       (b_data_choice),
-      .ev_b_ready      (ev_b_ready),
-      .dec_valid       (dec_valid),
-      .dec_port        (dec_port),
-      .dec_pass        (dec_pass),
-      .dec_matched     (dec_matched),
-      .dec_enc_err     (dec_enc_err),
-      .rcv_epochs      (epochs_q),
-      .inst_valid      (inst_valid),
-      .inst_stream     (inst_stream),
-      .cfg_hist_len    (hist_len_k),
-      .cfg_reset_ticks (reset_ticks_k),
-      .cfg_take_no_seq (take_no_seq_k),
-      .cfg_tick_cycles (tick_cycles_k),
-      .cfg_tick_restart(restart),
-      .sw_valid        (sw_valid_q),
-      .sw_op           (sw_op_q),
-      .sw_stream       (sw_stream_q),
-      .sw_index        (sw_index_q),
-      .sw_done         (sw_done),
-      .sw_rdata        (sw_rdata)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .event_a_push         (event_a_push),
+      .event_a_valid        (event_a_valid),
+      .event_a_data         (a_data_choice),
+      .event_a_ready        (event_a_ready),
+      .event_b_push         (event_b_push),
+      .event_b_valid        (event_b_valid),
+      .event_b_data         (b_data_choice),
+      .event_b_ready        (event_b_ready),
+      .decision_valid       (decision_valid),
+      .decision_port        (decision_port),
+      .decision_pass        (decision_pass),
+      .decision_matched     (decision_matched),
+      .decision_encoding_err(decision_encoding_err),
+      .rcv_epochs           (epochs_q),
+      .install_valid        (install_valid),
+      .install_stream       (install_stream),
+      .cfg_hist_len         (hist_len_k),
+      .cfg_reset_ticks      (reset_ticks_k),
+      .cfg_take_no_seq      (take_no_seq_k),
+      .cfg_tick_cycles      (tick_cycles_k),
+      .cfg_tick_restart     (restart),
+      .sw_valid             (sw_valid_q),
+      .sw_op                (sw_op_q),
+      .sw_stream            (sw_stream_q),
+      .sw_index             (sw_index_q),
+      .sw_done              (sw_done),
+      .sw_rdata             (sw_rdata)
   );
 
   // Issued events, read by hierarchical name
   wire iss_frame = dut.iss_frame;
   wire iss_port = dut.iss_port;
   wire iss_sw = dut.iss_sw;
-  wire iss_exp = dut.iss_exp;
-  wire [3:0] iss_exp_stream = dut.iss_exp_stream;
+  wire iss_expiry = dut.iss_expiry;
+  wire [3:0] iss_expiry_stream = dut.iss_expiry_stream;
   wire [1:0] iss_sw_op = dut.iss_sw_op;
   wire [3:0] iss_sw_stream = dut.iss_sw_stream;
   wire [2:0] iss_sw_index = dut.iss_sw_index;
   wire [24:0] iss_data = iss_port ? b_data_choice : a_data_choice;
 
-  wire iss_hit = iss_data[FR_EV_HIT];
-  wire [3:0] iss_stream = iss_data[FR_EV_STREAM_LSB+:FR_STREAM_W];
-  wire [1:0] iss_epoch = iss_data[FR_EV_EPOCH_LSB+:FR_EPOCH_W];
-  wire iss_tagged = iss_data[FR_EV_TAGGED];
-  wire iss_enc_err = iss_data[FR_EV_ENC_ERR];
-  wire [15:0] iss_seq = iss_data[FR_EV_SEQ_LSB+:FR_SEQ_W];
+  wire iss_hit = iss_data[FR_EVENT_HIT];
+  wire [3:0] iss_stream = iss_data[FR_EVENT_STREAM_LSB+:FR_STREAM_W];
+  wire [1:0] iss_epoch = iss_data[FR_EVENT_EPOCH_LSB+:FR_EPOCH_W];
+  wire iss_tagged = iss_data[FR_EVENT_TAGGED];
+  wire iss_enc_err = iss_data[FR_EVENT_ENCODING_ERR];
+  wire [15:0] iss_seq = iss_data[FR_EVENT_SEQ_LSB+:FR_SEQ_W];
 
   `include "mms_frer_rcvy_recover.svh"
 
@@ -246,10 +246,10 @@ module mms_frer_rcvy_formal (
   // This cycle's issue applied to the shadow
   wire track_frame = iss_frame && iss_hit && (iss_stream == track_k);
   wire frame_matched = iss_hit && (iss_epoch == ((iss_stream == track_k) ? track_epoch_next :
-      epochs_q[iss_stream*2+:2] + {1'b0, inst_valid && (inst_stream == iss_stream)}));
+      epochs_q[iss_stream*2+:2] + {1'b0, install_valid && (install_stream == iss_stream)}));
   wire track_matched = track_frame && frame_matched;
   wire track_sw = iss_sw && (iss_sw_stream == track_k);
-  wire track_exp = iss_exp && (iss_exp_stream == track_k);
+  wire track_exp = iss_expiry && (iss_expiry_stream == track_k);
 
   // Installs reset the shadow before this cycle's event
   wire base_take_any = track_install ? 1'b1 : sh_take_any_q;
@@ -452,9 +452,9 @@ module mms_frer_rcvy_formal (
       (rtl_cnt == sh_cnt_q);
 
   // Decisions and answers four cycles after issue
-  wire p_decision = !dec_valid || !pl_known_q[4] ||
-      ((dec_pass == pl_pass_q[4]) && (dec_matched == pl_matched_q[4]) &&
-       (dec_enc_err == pl_enc_err_q[4]));
+  wire p_decision = !decision_valid || !pl_known_q[4] ||
+      ((decision_pass == pl_pass_q[4]) && (decision_matched == pl_matched_q[4]) &&
+       (decision_encoding_err == pl_enc_err_q[4]));
   wire p_answer = !(sw_done && pl_read_q[4]) || (sw_rdata == pl_rdata_q[4]);
 
   // Property 2: a sequence number passes once while it stays in the window.
@@ -473,7 +473,7 @@ module mms_frer_rcvy_formal (
     once_difference = seq_k - pl_seq_q[4];
     once_distance   = $signed({once_difference[15], once_difference});
   end
-  wire once_pass = dec_valid && pl_track_pass_q[4] && dec_pass;
+  wire once_pass = decision_valid && pl_track_pass_q[4] && decision_pass;
   wire once_base = !(pl_install_q[4] || pl_track_reset_q[4]) && once_passed_q;
   wire p_once = !(once_pass && once_base && pl_seq_q[4] == seq_k);
 
@@ -490,7 +490,7 @@ module mms_frer_rcvy_formal (
   end
 
   // Property 3: one result per issued event, four cycles later, on its port
-  wire p_timing = (dec_valid == pl_frame_q[4]) && (!dec_valid || dec_port == pl_port_q[4]) &&
+  wire p_timing = (decision_valid == pl_frame_q[4]) && (!decision_valid || decision_port == pl_port_q[4]) &&
       (sw_done == pl_sw_q[4]);
   wire p_sw_fields = !iss_sw || (sw_valid_q && iss_sw_op == sw_op_q &&
       iss_sw_stream == sw_stream_q && iss_sw_index == sw_index_q);
@@ -502,9 +502,9 @@ module mms_frer_rcvy_formal (
   // Lemmas
   wire lemma_timer = (rtl_armed == sh_armed_q) && (!sh_armed_q || rtl_remain == sh_remain_q) &&
       (dut.u_timer.tmr_count_q == sh_count_q);
-  wire [2:0] issue_kinds = {iss_frame, iss_sw, iss_exp};
+  wire [2:0] issue_kinds = {iss_frame, iss_sw, iss_expiry};
   wire [16:0] held_event = dut.u_issue.iss_held_event_q;
-  wire [16:0] waiting_events = {dut.u_issue.iss_sw_wait_q, dut.u_issue.iss_exp_wait_q};
+  wire [16:0] waiting_events = {dut.u_issue.iss_sw_wait_q, dut.u_issue.iss_expiry_wait_q};
   wire lemma_issue = ((issue_kinds & (issue_kinds - 3'd1)) == 3'd0) && (!dut.u_issue.iss_held_q ||
       ((held_event != 17'd0) && ((held_event & (held_event - 17'd1)) == 17'd0) &&
        ((held_event & ~waiting_events) == 17'd0)));
@@ -534,7 +534,7 @@ module mms_frer_rcvy_formal (
   end
   wire lemma_stages = &stage_ok && (!pl_read_q[1] || dut.rcvy_s1_op_q == FR_SW_READ) &&
       (!pl_read_q[2] || dut.rcvy_s2_op_q == FR_SW_READ) && (!pl_read_q[3] || dut.rcvy_s3_read_q) &&
-      (pl_sw_q[4] == sw_done) && (pl_frame_q[4] == dec_valid);
+      (pl_sw_q[4] == sw_done) && (pl_frame_q[4] == decision_valid);
   // An APB event in the engine is still requested, so no install meets it
   wire sw_wait = dut.u_issue.iss_sw_wait_q;
   wire sw_busy = dut.u_issue.iss_sw_busy_q;

@@ -38,20 +38,20 @@ module mms_frer_rcvy_issue_formal (
   // Frame events from the two ports
   logic [1:0] a_pending_q;
   logic [1:0] b_pending_q;
-  wire ev_a_ready;
-  wire ev_b_ready;
-  wire ev_a_push = a_push_choice && (a_pending_q != PENDING_LIMIT);
-  wire ev_b_push = b_push_choice && (b_pending_q != PENDING_LIMIT);
-  wire ev_a_valid = a_valid_choice && (a_pending_q != 2'd0);
-  wire ev_b_valid = b_valid_choice && (b_pending_q != 2'd0);
+  wire event_a_ready;
+  wire event_b_ready;
+  wire event_a_push = a_push_choice && (a_pending_q != PENDING_LIMIT);
+  wire event_b_push = b_push_choice && (b_pending_q != PENDING_LIMIT);
+  wire event_a_valid = a_valid_choice && (a_pending_q != 2'd0);
+  wire event_b_valid = b_valid_choice && (b_pending_q != 2'd0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a_pending_q <= 2'd0;
       b_pending_q <= 2'd0;
     end else begin
-      a_pending_q <= a_pending_q + {1'b0, ev_a_push} - {1'b0, ev_a_ready};
-      b_pending_q <= b_pending_q + {1'b0, ev_b_push} - {1'b0, ev_b_ready};
+      a_pending_q <= a_pending_q + {1'b0, event_a_push} - {1'b0, event_a_ready};
+      b_pending_q <= b_pending_q + {1'b0, event_b_push} - {1'b0, event_b_ready};
     end
   end
 
@@ -82,8 +82,8 @@ module mms_frer_rcvy_issue_formal (
   wire iss_frame;
   wire iss_port;
   wire iss_sw;
-  wire iss_exp;
-  wire [3:0] iss_exp_stream;
+  wire iss_expiry;
+  wire [3:0] iss_expiry_stream;
   wire [1:0] iss_sw_op;
   wire [3:0] iss_sw_stream;
   wire [2:0] iss_sw_index;
@@ -95,9 +95,9 @@ module mms_frer_rcvy_issue_formal (
   logic [3:1] pl_sw_q;
   logic [3:0] pl_stream_q[3:1];
 
-  wire issue_lock = iss_frame ? (iss_port ? b_lock_choice : a_lock_choice) : (iss_sw || iss_exp);
+  wire issue_lock = iss_frame ? (iss_port ? b_lock_choice : a_lock_choice) : (iss_sw || iss_expiry);
   wire [3:0] issue_stream = iss_frame ? (iss_port ? b_stream_choice : a_stream_choice) :
-      iss_sw ? iss_sw_stream : iss_exp_stream;
+      iss_sw ? iss_sw_stream : iss_expiry_stream;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,9 +108,9 @@ module mms_frer_rcvy_issue_formal (
       for (int stage = 1; stage <= 3; stage++) pl_stream_q[stage] <= 4'd0;
       sw_done <= 1'b0;
     end else begin
-      pl_valid_q <= {pl_valid_q[2:1], iss_frame || iss_sw || iss_exp};
+      pl_valid_q <= {pl_valid_q[2:1], iss_frame || iss_sw || iss_expiry};
       pl_lock_q <= {pl_lock_q[2:1], issue_lock};
-      pl_exp_q <= {pl_exp_q[2:1], iss_exp};
+      pl_exp_q <= {pl_exp_q[2:1], iss_expiry};
       pl_sw_q <= {pl_sw_q[2:1], iss_sw};
       pl_stream_q[1] <= issue_stream;
       pl_stream_q[2] <= pl_stream_q[1];
@@ -120,44 +120,44 @@ module mms_frer_rcvy_issue_formal (
   end
 
   mms_frer_rcvy_issue dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ev_a_push      (ev_a_push),
-      .ev_a_valid     (ev_a_valid),
-      .ev_a_lock      (a_lock_choice),
-      .ev_a_stream    (a_stream_choice),
-      .ev_b_push      (ev_b_push),
-      .ev_b_valid     (ev_b_valid),
-      .ev_b_lock      (b_lock_choice),
-      .ev_b_stream    (b_stream_choice),
-      .sw_valid       (sw_valid_q),
-      .sw_op          (sw_op_q),
-      .sw_stream      (sw_stream_q),
-      .sw_index       (sw_index_q),
-      .sw_done        (sw_done),
-      .tmr_due        (due_choice),
-      .exp_done       (pl_valid_q[3] && pl_exp_q[3]),
-      .exp_done_stream(pl_stream_q[3]),
-      .s1_lock        (pl_valid_q[1] && pl_lock_q[1]),
-      .s1_stream      (pl_stream_q[1]),
-      .s2_lock        (pl_valid_q[2] && pl_lock_q[2]),
-      .s2_stream      (pl_stream_q[2]),
-      .iss_frame      (iss_frame),
-      .iss_port       (iss_port),
-      .iss_sw         (iss_sw),
-      .iss_exp        (iss_exp),
-      .iss_exp_stream (iss_exp_stream),
-      .iss_sw_op      (iss_sw_op),
-      .iss_sw_stream  (iss_sw_stream),
-      .iss_sw_index   (iss_sw_index),
-      .ev_a_ready     (ev_a_ready),
-      .ev_b_ready     (ev_b_ready)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .event_a_push      (event_a_push),
+      .event_a_valid     (event_a_valid),
+      .event_a_lock      (a_lock_choice),
+      .event_a_stream    (a_stream_choice),
+      .event_b_push      (event_b_push),
+      .event_b_valid     (event_b_valid),
+      .event_b_lock      (b_lock_choice),
+      .event_b_stream    (b_stream_choice),
+      .sw_valid          (sw_valid_q),
+      .sw_op             (sw_op_q),
+      .sw_stream         (sw_stream_q),
+      .sw_index          (sw_index_q),
+      .sw_done           (sw_done),
+      .tmr_due           (due_choice),
+      .expiry_done       (pl_valid_q[3] && pl_exp_q[3]),
+      .expiry_done_stream(pl_stream_q[3]),
+      .s1_lock           (pl_valid_q[1] && pl_lock_q[1]),
+      .s1_stream         (pl_stream_q[1]),
+      .s2_lock           (pl_valid_q[2] && pl_lock_q[2]),
+      .s2_stream         (pl_stream_q[2]),
+      .iss_frame         (iss_frame),
+      .iss_port          (iss_port),
+      .iss_sw            (iss_sw),
+      .iss_expiry        (iss_expiry),
+      .iss_expiry_stream (iss_expiry_stream),
+      .iss_sw_op         (iss_sw_op),
+      .iss_sw_stream     (iss_sw_stream),
+      .iss_sw_index      (iss_sw_index),
+      .event_a_ready     (event_a_ready),
+      .event_b_ready     (event_b_ready)
   );
 
   // Cycles since sw_valid rose, and since the tracked expiry started waiting
   logic [6:0] sw_age_q;
   logic [6:0] exp_age_q;
-  wire exp_waiting = dut.iss_exp_wait_q[track_k];
+  wire exp_waiting = dut.iss_expiry_wait_q[track_k];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,7 +170,7 @@ module mms_frer_rcvy_issue_formal (
   end
 
   wire p_sw_bound = !sw_valid_q || sw_done || (sw_age_q < SW_BOUND);
-  wire p_exp_bound = !exp_waiting || (exp_age_q < EXP_BOUND) || iss_exp && iss_exp_stream == track_k;
+  wire p_exp_bound = !exp_waiting || (exp_age_q < EXP_BOUND) || iss_expiry && iss_expiry_stream == track_k;
 
   // Lemmas. Every fourth cycle the oldest waiting event issues or is held,
   // and a held event issues within two cycles, so a waiting event's age plus
@@ -179,7 +179,7 @@ module mms_frer_rcvy_issue_formal (
   localparam integer WAITERS = FR_STREAMS + 1;
   localparam integer WAIT_SW = FR_STREAMS;
   wire [WAITERS*WAITERS-1:0] older = dut.older;
-  wire [WAITERS-1:0] waiting = {dut.iss_sw_wait_q, dut.iss_exp_wait_q};
+  wire [WAITERS-1:0] waiting = {dut.iss_sw_wait_q, dut.iss_expiry_wait_q};
   wire held = dut.iss_held_q;
   wire [WAITERS-1:0] held_event = dut.iss_held_event_q;
   wire [1:0] slot = dut.iss_slot_q;

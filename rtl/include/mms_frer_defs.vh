@@ -100,20 +100,20 @@ localparam integer FR_DESC_PTR_W = 6;
 localparam integer FR_ORDER_DEPTH = 64;
 localparam integer FR_ORDER_IDX_W = 6;
 
-// Recovery event {hit, stream, epoch, tagged, enc_err, seq}
-localparam integer FR_EV_SEQ_LSB = 0;
-localparam integer FR_EV_ENC_ERR = FR_SEQ_W;
-localparam integer FR_EV_TAGGED = FR_SEQ_W + 1;
-localparam integer FR_EV_EPOCH_LSB = FR_SEQ_W + 2;
-localparam integer FR_EV_STREAM_LSB = FR_EV_EPOCH_LSB + FR_EPOCH_W;
-localparam integer FR_EV_HIT = FR_EV_STREAM_LSB + FR_STREAM_W;
-localparam integer FR_EV_W = FR_EV_HIT + 1;
+// Recovery event {hit, stream, epoch, tagged, encoding_err, seq}
+localparam integer FR_EVENT_SEQ_LSB = 0;
+localparam integer FR_EVENT_ENCODING_ERR = FR_SEQ_W;
+localparam integer FR_EVENT_TAGGED = FR_SEQ_W + 1;
+localparam integer FR_EVENT_EPOCH_LSB = FR_SEQ_W + 2;
+localparam integer FR_EVENT_STREAM_LSB = FR_EVENT_EPOCH_LSB + FR_EPOCH_W;
+localparam integer FR_EVENT_HIT = FR_EVENT_STREAM_LSB + FR_STREAM_W;
+localparam integer FR_EVENT_W = FR_EVENT_HIT + 1;
 
 // Gen descriptor {start beat, length, seq, tag, vlan, mask}
-localparam integer FR_GD_MASK_LSB = 0;
-localparam integer FR_GD_VLAN = FR_MASK_W;
-localparam integer FR_GD_TAG = FR_GD_VLAN + 1;
-localparam integer FR_GD_SEQ_LSB = FR_GD_TAG + 1;
-localparam integer FR_GD_LEN_LSB = FR_GD_SEQ_LSB + FR_SEQ_W;
-localparam integer FR_GD_START_LSB = FR_GD_LEN_LSB + FR_LEN_W;
-localparam integer FR_GD_W = FR_GD_START_LSB + FR_GEN_BEAT_W;
+localparam integer FR_GEN_DESC_MASK_LSB = 0;
+localparam integer FR_GEN_DESC_VLAN = FR_MASK_W;
+localparam integer FR_GEN_DESC_TAG = FR_GEN_DESC_VLAN + 1;
+localparam integer FR_GEN_DESC_SEQ_LSB = FR_GEN_DESC_TAG + 1;
+localparam integer FR_GEN_DESC_LEN_LSB = FR_GEN_DESC_SEQ_LSB + FR_SEQ_W;
+localparam integer FR_GEN_DESC_START_LSB = FR_GEN_DESC_LEN_LSB + FR_LEN_W;
+localparam integer FR_GEN_DESC_W = FR_GEN_DESC_START_LSB + FR_GEN_BEAT_W;
