@@ -12,14 +12,14 @@ module mms_frer_rxbuf_formal (
     input logic        cfg_rcv_en,
     input logic        cfg_strip,
     // lookup answers and the engine
-    input logic        lk_hit,
-    input logic [ 3:0] lk_stream,
-    input logic [ 1:0] lk_epoch,
-    input logic        ev_ready,
+    input logic        lookup_hit,
+    input logic [ 3:0] lookup_stream,
+    input logic [ 1:0] lookup_epoch,
+    input logic        event_ready,
     input logic        dec_t_choice,
     input logic        dec_o_choice,
-    input logic        dec_pass,
-    input logic        dec_matched,
+    input logic        decision_pass,
+    input logic        decision_matched,
     // other port's head and read data
     input logic        o_hd_valid,
     input logic        o_hd_decided,
@@ -39,6 +39,8 @@ module mms_frer_rxbuf_formal (
   /* verilator lint_off UNUSEDPARAM */
   `include "mms_frer_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  import mms_frer_buf_pkg::*;
 
   // The tracked line port is A, or B with TRACK_B
 `ifdef TRACK_B
@@ -66,11 +68,11 @@ module mms_frer_rxbuf_formal (
   end
 
   wire s_tready;
-  wire lk_valid;
-  wire [60:0] lk_key;
-  wire ev_push;
-  wire ev_valid;
-  wire [24:0] ev_data;
+  wire lookup_valid;
+  wire [60:0] lookup_key;
+  wire event_push;
+  wire event_valid;
+  wire [24:0] event_data;
   wire t_hd_valid;
   wire t_hd_decided;
   wire t_hd_pass;
@@ -102,17 +104,17 @@ module mms_frer_rxbuf_formal (
   // cycle.
   logic [2:0] issued_q;
   logic [2:0] o_passes_q;
-  wire ev_issue = ev_valid && ev_ready;
+  wire event_issue = event_valid && event_ready;
   wire dec_t = dec_t_choice && (issued_q != 3'd0);
   wire dec_o = dec_o_choice && !dec_t;
-  wire dec_valid = dec_t || dec_o;
-  wire dec_port = TRACK_PORT ? dec_t : dec_o;
+  wire decision_valid = dec_t || dec_o;
+  wire decision_port = TRACK_PORT ? dec_t : dec_o;
   wire o_done = o_hd_pop && !(o_hd_valid && o_hd_decided && !o_hd_pass);
 
   // The other port has 4 descriptors, so no more than 4 of its passed frames
   // wait
   always_comb begin
-    if (dec_o && dec_pass) assume (o_passes_q != DESC_LIMIT);
+    if (dec_o && decision_pass) assume (o_passes_q != DESC_LIMIT);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -120,106 +122,106 @@ module mms_frer_rxbuf_formal (
       issued_q   <= 3'd0;
       o_passes_q <= 3'd0;
     end else begin
-      issued_q   <= issued_q + {2'd0, ev_issue} - {2'd0, dec_t};
-      o_passes_q <= o_passes_q + {2'd0, dec_o && dec_pass} - {2'd0, o_done};
+      issued_q   <= issued_q + {2'd0, event_issue} - {2'd0, dec_t};
+      o_passes_q <= o_passes_q + {2'd0, dec_o && decision_pass} - {2'd0, o_done};
     end
   end
 
   mms_frer_in u_in (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_tvalid    (s_tvalid),
-      .s_tready    (s_tready),
-      .s_tdata     (s_tdata),
-      .s_tkeep     (s_tkeep),
-      .s_tlast     (s_tlast),
-      .s_tuser     (s_tuser),
-      .cfg_rcv_en  (cfg_rcv_en),
-      .lk_valid    (lk_valid),
-      .lk_key      (lk_key),
-      .lk_hit      (lk_hit),
-      .lk_stream   (lk_stream),
-      .lk_epoch    (lk_epoch),
-      .ev_push     (ev_push),
-      .ev_valid    (ev_valid),
-      .ev_data     (ev_data),
-      .ev_ready    (ev_ready),
-      .dec_valid   (dec_t),
-      .dec_pass    (dec_pass),
-      .dec_matched (dec_matched),
-      .hd_valid    (t_hd_valid),
-      .hd_decided  (t_hd_decided),
-      .hd_pass     (t_hd_pass),
-      .hd_matched  (t_hd_matched),
-      .hd_start    (t_hd_start),
-      .hd_len      (t_hd_len),
-      .hd_ts       (t_hd_ts),
-      .hd_tagged   (t_hd_tagged),
-      .hd_vlan     (t_hd_vlan),
-      .hd_pop      (t_hd_pop),
-      .rd_en       (t_rd_en),
-      .rd_addr     (t_rd_addr),
-      .rd_data     (t_rd_data),
-      .cnt_frame   (cnt_frame),
-      .cnt_bad     (cnt_bad),
-      .cnt_no_room (cnt_no_room),
-      .cnt_oversize(cnt_oversize)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_tvalid        (s_tvalid),
+      .s_tready        (s_tready),
+      .s_tdata         (s_tdata),
+      .s_tkeep         (s_tkeep),
+      .s_tlast         (s_tlast),
+      .s_tuser         (s_tuser),
+      .cfg_rcv_en      (cfg_rcv_en),
+      .lookup_valid    (lookup_valid),
+      .lookup_key      (lookup_key),
+      .lookup_hit      (lookup_hit),
+      .lookup_stream   (lookup_stream),
+      .lookup_epoch    (lookup_epoch),
+      .event_push      (event_push),
+      .event_valid     (event_valid),
+      .event_data      (event_data),
+      .event_ready     (event_ready),
+      .decision_valid  (dec_t),
+      .decision_pass   (decision_pass),
+      .decision_matched(decision_matched),
+      .head_valid      (t_hd_valid),
+      .head_decided    (t_hd_decided),
+      .head_pass       (t_hd_pass),
+      .head_matched    (t_hd_matched),
+      .head_start      (t_hd_start),
+      .head_len        (t_hd_len),
+      .head_ts         (t_hd_ts),
+      .head_tagged     (t_hd_tagged),
+      .head_vlan       (t_hd_vlan),
+      .head_pop        (t_hd_pop),
+      .rd_en           (t_rd_en),
+      .rd_addr         (t_rd_addr),
+      .rd_data         (t_rd_data),
+      .cnt_frame       (cnt_frame),
+      .cnt_bad         (cnt_bad),
+      .cnt_no_room     (cnt_no_room),
+      .cnt_oversize    (cnt_oversize)
   );
 
   // The elim ports are crossed over when B is tracked
-  wire elim_a_hd_pop;
-  wire elim_b_hd_pop;
+  wire elim_a_head_pop;
+  wire elim_b_head_pop;
   wire elim_a_rd_en;
   wire elim_b_rd_en;
   wire [1:0] elim_a_rd_addr;
   wire [1:0] elim_b_rd_addr;
 
-  assign t_hd_pop  = TRACK_PORT ? elim_b_hd_pop : elim_a_hd_pop;
-  assign o_hd_pop  = TRACK_PORT ? elim_a_hd_pop : elim_b_hd_pop;
+  assign t_hd_pop  = TRACK_PORT ? elim_b_head_pop : elim_a_head_pop;
+  assign o_hd_pop  = TRACK_PORT ? elim_a_head_pop : elim_b_head_pop;
   assign t_rd_en   = TRACK_PORT ? elim_b_rd_en : elim_a_rd_en;
   assign o_rd_en   = TRACK_PORT ? elim_a_rd_en : elim_b_rd_en;
   assign t_rd_addr = TRACK_PORT ? elim_b_rd_addr : elim_a_rd_addr;
   assign o_rd_addr = TRACK_PORT ? elim_a_rd_addr : elim_b_rd_addr;
 
   mms_frer_elim u_elim (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg_strip   (cfg_strip),
-      .dec_valid   (dec_valid),
-      .dec_port    (dec_port),
-      .dec_pass    (dec_pass),
-      .a_hd_valid  (TRACK_PORT ? o_hd_valid : t_hd_valid),
-      .a_hd_decided(TRACK_PORT ? o_hd_decided : t_hd_decided),
-      .a_hd_pass   (TRACK_PORT ? o_hd_pass : t_hd_pass),
-      .a_hd_matched(TRACK_PORT ? o_hd_matched : t_hd_matched),
-      .a_hd_start  (TRACK_PORT ? o_hd_start : t_hd_start),
-      .a_hd_len    (TRACK_PORT ? o_hd_len : t_hd_len),
-      .a_hd_ts     (TRACK_PORT ? o_hd_ts : t_hd_ts),
-      .a_hd_tagged (TRACK_PORT ? o_hd_tagged : t_hd_tagged),
-      .a_hd_vlan   (TRACK_PORT ? o_hd_vlan : t_hd_vlan),
-      .a_hd_pop    (elim_a_hd_pop),
-      .a_rd_en     (elim_a_rd_en),
-      .a_rd_addr   (elim_a_rd_addr),
-      .a_rd_data   (TRACK_PORT ? o_rd_data : t_rd_data),
-      .b_hd_valid  (TRACK_PORT ? t_hd_valid : o_hd_valid),
-      .b_hd_decided(TRACK_PORT ? t_hd_decided : o_hd_decided),
-      .b_hd_pass   (TRACK_PORT ? t_hd_pass : o_hd_pass),
-      .b_hd_matched(TRACK_PORT ? t_hd_matched : o_hd_matched),
-      .b_hd_start  (TRACK_PORT ? t_hd_start : o_hd_start),
-      .b_hd_len    (TRACK_PORT ? t_hd_len : o_hd_len),
-      .b_hd_ts     (TRACK_PORT ? t_hd_ts : o_hd_ts),
-      .b_hd_tagged (TRACK_PORT ? t_hd_tagged : o_hd_tagged),
-      .b_hd_vlan   (TRACK_PORT ? t_hd_vlan : o_hd_vlan),
-      .b_hd_pop    (elim_b_hd_pop),
-      .b_rd_en     (elim_b_rd_en),
-      .b_rd_addr   (elim_b_rd_addr),
-      .b_rd_data   (TRACK_PORT ? t_rd_data : o_rd_data),
-      .m_rcv_tvalid(m_rcv_tvalid),
-      .m_rcv_tready(m_rcv_tready),
-      .m_rcv_tdata (m_rcv_tdata),
-      .m_rcv_tkeep (m_rcv_tkeep),
-      .m_rcv_tlast (m_rcv_tlast),
-      .m_rcv_tuser (m_rcv_tuser)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_strip     (cfg_strip),
+      .decision_valid(decision_valid),
+      .decision_port (decision_port),
+      .decision_pass (decision_pass),
+      .a_head_valid  (TRACK_PORT ? o_hd_valid : t_hd_valid),
+      .a_head_decided(TRACK_PORT ? o_hd_decided : t_hd_decided),
+      .a_head_pass   (TRACK_PORT ? o_hd_pass : t_hd_pass),
+      .a_head_matched(TRACK_PORT ? o_hd_matched : t_hd_matched),
+      .a_head_start  (TRACK_PORT ? o_hd_start : t_hd_start),
+      .a_head_len    (TRACK_PORT ? o_hd_len : t_hd_len),
+      .a_head_ts     (TRACK_PORT ? o_hd_ts : t_hd_ts),
+      .a_head_tagged (TRACK_PORT ? o_hd_tagged : t_hd_tagged),
+      .a_head_vlan   (TRACK_PORT ? o_hd_vlan : t_hd_vlan),
+      .a_head_pop    (elim_a_head_pop),
+      .a_rd_en       (elim_a_rd_en),
+      .a_rd_addr     (elim_a_rd_addr),
+      .a_rd_data     (TRACK_PORT ? o_rd_data : t_rd_data),
+      .b_head_valid  (TRACK_PORT ? t_hd_valid : o_hd_valid),
+      .b_head_decided(TRACK_PORT ? t_hd_decided : o_hd_decided),
+      .b_head_pass   (TRACK_PORT ? t_hd_pass : o_hd_pass),
+      .b_head_matched(TRACK_PORT ? t_hd_matched : o_hd_matched),
+      .b_head_start  (TRACK_PORT ? t_hd_start : o_hd_start),
+      .b_head_len    (TRACK_PORT ? t_hd_len : o_hd_len),
+      .b_head_ts     (TRACK_PORT ? t_hd_ts : o_hd_ts),
+      .b_head_tagged (TRACK_PORT ? t_hd_tagged : o_hd_tagged),
+      .b_head_vlan   (TRACK_PORT ? t_hd_vlan : o_hd_vlan),
+      .b_head_pop    (elim_b_head_pop),
+      .b_rd_en       (elim_b_rd_en),
+      .b_rd_addr     (elim_b_rd_addr),
+      .b_rd_data     (TRACK_PORT ? t_rd_data : o_rd_data),
+      .m_rcv_tvalid  (m_rcv_tvalid),
+      .m_rcv_tready  (m_rcv_tready),
+      .m_rcv_tdata   (m_rcv_tdata),
+      .m_rcv_tkeep   (m_rcv_tkeep),
+      .m_rcv_tlast   (m_rcv_tlast),
+      .m_rcv_tuser   (m_rcv_tuser)
   );
 
   // Buffer write port
@@ -236,8 +238,8 @@ module mms_frer_rxbuf_formal (
       held_q      <= 3'd0;
       undecided_q <= 3'd0;
     end else begin
-      held_q      <= held_q + {2'd0, ev_push} - {2'd0, t_hd_pop};
-      undecided_q <= undecided_q + {2'd0, ev_push} - {2'd0, dec_t};
+      held_q      <= held_q + {2'd0, event_push} - {2'd0, t_hd_pop};
+      undecided_q <= undecided_q + {2'd0, event_push} - {2'd0, dec_t};
     end
   end
 
@@ -249,12 +251,8 @@ module mms_frer_rxbuf_formal (
   localparam [2:0] TR_DONE = 3'd4;
 
   logic [2:0] tr_state_q;
-  logic [3:0] tr_beats_q;
   logic [2:0] tr_start_q;
   logic [10:0] tr_len_q;
-  logic tr_has_beat_q;
-  logic [1:0] tr_row_q;
-  logic tr_high_q;
   logic [31:0] tr_value_q;
   logic [2:0] tr_ahead_q;
   logic [2:0] tr_dec_ahead_q;
@@ -264,28 +262,68 @@ module mms_frer_rxbuf_formal (
   logic tr_land_q;
   logic tr_popped_q;
 
-  logic in_frame_q;
-  wire take = s_tvalid && s_tready;
-  wire first = !in_frame_q;
+  wire take;
+  wire in_frame_q;
+  wire tr_first;
+  wire tr_beat;
+  wire [3:0] tr_index;
+  wire tr_close;
+  wire [3:0] tr_beats_q;
+  wire [10:0] tr_close_len;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) in_frame_q <= 1'b0;
-    else if (take) in_frame_q <= !s_tlast;
-  end
-  wire tr_first = take && first && (tr_state_q == TR_IDLE) && track_choice;
-  wire tr_beat = (tr_state_q == TR_RECV) || tr_first;
-  wire [3:0] tr_index = tr_first ? 4'd0 : tr_beats_q;
-  wire tr_close = take && tr_beat && s_tlast;
+  mms_frer_buf_frame u_frame (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_tvalid    (s_tvalid),
+      .s_tready    (s_tready),
+      .s_tkeep     (s_tkeep),
+      .s_tlast     (s_tlast),
+      .track_choice(track_choice),
+      .idle        (tr_state_q == TR_IDLE),
+      .receiving   (tr_state_q == TR_RECV),
+      .take        (take),
+      .in_frame    (in_frame_q),
+      .first       (tr_first),
+      .beat        (tr_beat),
+      .index       (tr_index),
+      .close       (tr_close),
+      .beats       (tr_beats_q),
+      .close_len   (tr_close_len)
+  );
 
-  logic [2:0] last_octets;
-  always_comb begin
-    casez (s_tkeep)
-      4'b1???: last_octets = 3'd4;
-      4'b01??: last_octets = 3'd3;
-      4'b001?: last_octets = 3'd2;
-      default: last_octets = 3'd1;
-    endcase
-  end
+  // The tracked beat is stored in the cycle it is taken. It is held until
+  // the frame is dropped at its close or popped, and stays in the array
+  // while the close stage or a descriptor keeps it.
+  wire tr_capture = take && tr_beat && (tr_index == {1'b0, track_beat_k});
+  wire tr_holding = (tr_state_q == TR_RECV) || ((tr_state_q == TR_CLOSED) && event_push) ||
+      (tr_state_q == TR_HELD);
+  wire tr_keeping = (tr_state_q == TR_RECV) || ((tr_state_q == TR_CLOSED) && u_in.in_kept_s1) ||
+      (tr_state_q == TR_HELD);
+  wire tr_has_beat_q;
+  wire [1:0] tr_row_q;
+  wire tr_high_q;
+  wire tr_write_hit;
+  wire p_write;
+  wire lemma_memory;
+
+  mms_frer_buf_beat u_beat (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (wr_en),
+      .wr_row     (wr_row),
+      .wr_high    (wr_high),
+      .capture    (tr_capture),
+      .tracked_row(u_in.u_buf.mem_q[tr_row_q]),
+      .holding    (tr_holding),
+      .keeping    (tr_keeping),
+      .value      (tr_value_q),
+      .has_beat   (tr_has_beat_q),
+      .row        (tr_row_q),
+      .high       (tr_high_q),
+      .hit        (tr_write_hit),
+      .write_free (p_write),
+      .stored     (lemma_memory)
+  );
 
   // Rows the tracked frame spans
   wire [10:0] tr_len_beats = (tr_len_q + 11'd3) >> 2;
@@ -297,17 +335,13 @@ module mms_frer_rxbuf_formal (
   wire tr_at_head = (tr_state_q == TR_HELD) && (tr_ahead_q == 3'd0);
   wire tr_dec_now = (tr_state_q == TR_HELD) && dec_t && (tr_dec_ahead_q == 3'd0) && !tr_decided_q;
   wire tr_decided = tr_decided_q || tr_dec_now;
-  wire tr_pass = tr_decided_q ? tr_pass_q : dec_pass;
+  wire tr_pass = tr_decided_q ? tr_pass_q : decision_pass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tr_state_q <= TR_IDLE;
-      tr_beats_q <= 4'd0;
       tr_start_q <= 3'd0;
       tr_len_q <= 11'd0;
-      tr_has_beat_q <= 1'b0;
-      tr_row_q <= 2'd0;
-      tr_high_q <= 1'b0;
       tr_value_q <= 32'd0;
       tr_ahead_q <= 3'd0;
       tr_dec_ahead_q <= 3'd0;
@@ -319,22 +353,14 @@ module mms_frer_rxbuf_formal (
     end else begin
       tr_land_q <= tr_at_head && t_rd_en && tr_has_beat_q && (t_rd_addr == tr_row_q);
 
-      if (take && tr_beat) begin
-        if (tr_index != 4'd8) tr_beats_q <= tr_index + 4'd1;
-        if (tr_first) tr_start_q <= {wr_row, wr_high};
-        if (tr_index == {1'b0, track_beat_k} && wr_en) begin
-          tr_has_beat_q <= 1'b1;
-          tr_row_q <= wr_row;
-          tr_high_q <= wr_high;
-          tr_value_q <= s_tdata;
-        end
-      end
+      if (tr_first) tr_start_q <= {wr_row, wr_high};
+      if (tr_capture && wr_en) tr_value_q <= s_tdata;
 
       case (tr_state_q)
         TR_IDLE: begin
           if (tr_close) begin
             tr_state_q <= TR_CLOSED;
-            tr_len_q   <= 11'd0 + {10'd0, last_octets};
+            tr_len_q   <= tr_close_len;
           end else if (tr_first) begin
             tr_state_q <= TR_RECV;
           end
@@ -342,12 +368,12 @@ module mms_frer_rxbuf_formal (
         TR_RECV: begin
           if (tr_close) begin
             tr_state_q <= TR_CLOSED;
-            tr_len_q   <= {5'd0, tr_beats_q, 2'b00} + {8'd0, last_octets};
+            tr_len_q   <= tr_close_len;
           end
         end
         TR_CLOSED: begin
-          // ev_push in this cycle says the frame was kept
-          if (ev_push) begin
+          // event_push in this cycle says the frame was kept
+          if (event_push) begin
             tr_state_q <= TR_HELD;
             tr_ahead_q <= held_q - {2'd0, t_hd_pop};
             tr_dec_ahead_q <= undecided_q - {2'd0, dec_t};
@@ -367,7 +393,7 @@ module mms_frer_rxbuf_formal (
             if (tr_dec_ahead_q != 3'd0) tr_dec_ahead_q <= tr_dec_ahead_q - 3'd1;
             else begin
               tr_decided_q <= 1'b1;
-              tr_pass_q <= dec_pass;
+              tr_pass_q <= decision_pass;
             end
           end
           if (tr_at_head && t_rd_en) tr_rows_read_q <= tr_rows_read_q + 3'd1;
@@ -377,13 +403,9 @@ module mms_frer_rxbuf_formal (
     end
   end
 
-  // Ownership: no write lands on the tracked beat from its store until the
-  // frame is dropped at its close or popped, and the head descriptor is the
-  // tracked frame's own once every frame ahead of it is popped
-  wire tr_holding = (tr_state_q == TR_RECV) || ((tr_state_q == TR_CLOSED) && ev_push) ||
-      (tr_state_q == TR_HELD);
-  wire p_write = !(tr_has_beat_q && tr_holding && wr_en && (wr_row == tr_row_q) &&
-                   (wr_high == tr_high_q));
+  // Ownership: no write lands on the tracked beat (p_write above), and the
+  // head descriptor is the tracked frame's own once every frame ahead of it
+  // is popped
   wire p_head = !tr_at_head || (t_hd_valid && (t_hd_start == tr_start_q) &&
                                 (t_hd_len == tr_len_q) && (!tr_decided_q ||
                                  (t_hd_decided && (t_hd_pass == tr_pass_q))));
@@ -400,20 +422,11 @@ module mms_frer_rxbuf_formal (
   wire [31:0] landed = tr_high_q ? t_rd_data[63:32] : t_rd_data[31:0];
   wire p_data = !tr_land_q || (landed == tr_value_q);
 
-
   // Strengthening lemmas, compiled in with LEMMAS. They read mms_frer_in's
   // pointers, descriptor store and head register, and the reader's registers,
   // by hierarchical name.
   localparam integer DESC_LEN_LSB = 66;
   localparam integer DESC_START_LSB = 77;
-
-  function automatic [3:0] beats_of(input logic [10:0] len);
-    logic [10:0] rounded;
-    begin
-      rounded  = len + 11'd3;
-      beats_of = rounded[5:2];
-    end
-  endfunction
 
   function automatic [2:0] rows_of(input logic [2:0] start, input logic [10:0] len);
     logic [4:0] span;
@@ -423,33 +436,24 @@ module mms_frer_rxbuf_formal (
     end
   endfunction
 
-  // Descriptor slot k places after the head
-  function automatic [1:0] slot_at(input logic [2:0] pointer, input int k);
-    logic [1:0] step;
-    begin
-      step    = k[1:0];
-      slot_at = pointer[1:0] + step;
-    end
-  endfunction
-
   wire [3:0] wr_ptr = u_in.in_wr_ptr_q;
   wire [3:0] start_ptr = u_in.in_start_ptr_q;
-  wire [3:0] rel_ptr = u_in.in_rel_ptr_q;
+  wire [3:0] rel_ptr = u_in.in_release_ptr_q;
   wire [2:0] alloc_ptr = u_in.in_alloc_ptr_q;
   wire [2:0] desc_ptr = u_in.in_desc_ptr_q;
-  wire [2:0] ev_ptr = u_in.in_ev_ptr_q;
-  wire [2:0] dec_ptr = u_in.in_dec_ptr_q;
-  wire [2:0] hd_ptr = u_in.in_hd_ptr_q;
+  wire [2:0] ev_ptr = u_in.in_event_ptr_q;
+  wire [2:0] dec_ptr = u_in.in_decision_ptr_q;
+  wire [2:0] head_ptr = u_in.in_head_ptr_q;
   wire [3:0] used = wr_ptr - rel_ptr;
   wire [3:0] committed = start_ptr - rel_ptr;
-  wire [2:0] written = desc_ptr - hd_ptr;
-  wire [2:0] issued = ev_ptr - hd_ptr;
-  wire [2:0] decided = dec_ptr - hd_ptr;
+  wire [2:0] written = desc_ptr - head_ptr;
+  wire [2:0] issued = ev_ptr - head_ptr;
+  wire [2:0] decided = dec_ptr - head_ptr;
   wire kept_s1 = u_in.in_kept_s1;
 
   // Pointers and queue distances
   wire lemma_space = (used <= 4'd8) && (committed <= used) &&
-      ((alloc_ptr - hd_ptr) <= 3'd4) && ((alloc_ptr - desc_ptr) == {2'd0, kept_s1}) &&
+      ((alloc_ptr - head_ptr) <= 3'd4) && ((alloc_ptr - desc_ptr) == {2'd0, kept_s1}) &&
       (!kept_s1 || (u_in.in_slot_s1 == desc_ptr[1:0])) && (decided <= issued) &&
       (issued <= written) && (u_in.in_close_s1 || !kept_s1) &&
       (in_frame_q == u_in.in_mid_q) && (u_in.in_mid_q || (wr_ptr == start_ptr));
@@ -460,12 +464,12 @@ module mms_frer_rxbuf_formal (
   wire [1:0] late_offset = u_in.in_late_slot_s2 - ev_ptr[1:0];
   logic lemma_events;
   always_comb begin
-    lemma_events = u_in.in_ev_valid_q == u_in.in_ev_ready_q[ev_ptr[1:0]];
+    lemma_events = u_in.in_event_valid_q == u_in.in_event_ready_q[ev_ptr[1:0]];
     for (int k = 0; k < 4; k++) begin
-      if (!(k < waiting_events) && u_in.in_ev_ready_q[slot_at(ev_ptr, k)]) lemma_events = 1'b0;
+      if (!(k < waiting_events) && u_in.in_event_ready_q[slot_at(ev_ptr, k)]) lemma_events = 1'b0;
     end
     if (u_in.in_late_s2 && (!({1'b0, late_offset} < waiting_events) ||
-                            u_in.in_ev_ready_q[u_in.in_late_slot_s2]))
+                            u_in.in_event_ready_q[u_in.in_late_slot_s2]))
       lemma_events = 1'b0;
   end
 
@@ -474,51 +478,45 @@ module mms_frer_rxbuf_formal (
   wire [3:0] frame_stored = wr_ptr - start_ptr;
   wire [3:0] frame_due = (u_in.in_beat_q >= 9'd7) ? 4'd7 : u_in.in_beat_q[3:0];
   wire lemma_frame = !u_in.in_mid_q || (u_in.in_beat_q != 9'd0) && (u_in.in_off_q ? (frame_stored == 4'd0) :
-      (u_in.in_noroom_q ? (frame_stored <= frame_due) : (frame_stored == frame_due)));
+      (u_in.in_no_room_q ? (frame_stored <= frame_due) : (frame_stored == frame_due)));
 
   // Harness counters follow the queue
   wire lemma_counts = (held_q == written) && (undecided_q == desc_ptr - dec_ptr) &&
       (issued_q == ev_ptr - dec_ptr);
 
   // Written descriptors lie back to back from the release pointer, and the
-  // frame in the close stage follows them up to the start pointer
-  logic lemma_chain;
-  logic [2:0] chain_end;
+  // frame in the close stage follows them up to the start pointer. Their
+  // beats add up to the committed count.
+  logic [3:0][2:0] chain_starts;
+  logic [3:0][10:0] chain_lens;
   always_comb begin
-    lemma_chain = 1'b1;
-    chain_end   = rel_ptr[2:0];
     for (int k = 0; k < 4; k++) begin
-      if (k < written) begin
-        if (u_in.u_desc.mem_q[slot_at(hd_ptr, k)][DESC_START_LSB+:3] != chain_end)
-          lemma_chain = 1'b0;
-        if (u_in.u_desc.mem_q[slot_at(
-                hd_ptr, k
-            )][DESC_LEN_LSB+:11] == 11'd0 || u_in.u_desc.mem_q[slot_at(
-                hd_ptr, k
-            )][DESC_LEN_LSB+:11] > 11'd28)
-          lemma_chain = 1'b0;
-        chain_end = chain_end + beats_of(u_in.u_desc.mem_q[slot_at(hd_ptr, k)][DESC_LEN_LSB+:11]);
-      end
+      chain_starts[k] = u_in.u_desc.mem_q[slot_at(head_ptr, k)][DESC_START_LSB+:3];
+      chain_lens[k]   = u_in.u_desc.mem_q[slot_at(head_ptr, k)][DESC_LEN_LSB+:11];
     end
-    if (kept_s1) begin
-      if (u_in.in_start_s1 != chain_end) lemma_chain = 1'b0;
-      if (u_in.in_len_s1 == 11'd0 || u_in.in_len_s1 > 11'd28) lemma_chain = 1'b0;
-      chain_end = chain_end + beats_of(u_in.in_len_s1);
-    end
-    if (chain_end != start_ptr[2:0]) lemma_chain = 1'b0;
   end
 
-  // Sum of the written beats equals the committed count
-  logic [5:0] chain_beats;
-  always_comb begin
-    chain_beats = 6'd0;
-    for (int k = 0; k < 4; k++)
-    if (k < written)
-      chain_beats = chain_beats + {2'd0, beats_of(
-        u_in.u_desc.mem_q[slot_at(hd_ptr, k)][DESC_LEN_LSB+:11]
-      )};
-    if (kept_s1) chain_beats = chain_beats + {2'd0, beats_of(u_in.in_len_s1)};
-  end
+  wire chain_ok;
+  wire [3:0] chain_end;
+  wire [5:0] chain_beats;
+
+  mms_frer_buf_chain u_chain (
+      .count      (written),
+      .origin     (rel_ptr),
+      .starts     (chain_starts),
+      .lengths    (chain_lens),
+      .older_kept (kept_s1),
+      .older_start(u_in.in_start_s1),
+      .older_len  (u_in.in_len_s1),
+      .newer_kept (1'b0),
+      .newer_start(3'd0),
+      .newer_len  (11'd0),
+      .ok         (chain_ok),
+      .chain_end  (chain_end),
+      .chain_beats(chain_beats)
+  );
+
+  wire  lemma_chain = chain_ok && (chain_end[2:0] == start_ptr[2:0]);
   wire  lemma_total = chain_beats == {2'd0, committed};
 
   // The head register is the descriptor at the head, with its decision
@@ -526,32 +524,32 @@ module mms_frer_rxbuf_formal (
   always_comb begin
     lemma_flags = 1'b1;
     for (int k = 0; k < 4; k++) begin
-      if (u_in.in_decided_q[slot_at(hd_ptr, k)] != (k < decided)) lemma_flags = 1'b0;
+      if (u_in.in_decided_q[slot_at(head_ptr, k)] != (k < decided)) lemma_flags = 1'b0;
     end
   end
-  wire [1:0] hd_slot = hd_ptr[1:0];
-  wire lemma_head = (u_in.in_hd_valid_q == (written != 3'd0)) && (!u_in.in_hd_valid_q ||
-      ((u_in.in_hd_desc_q[DESC_START_LSB+:3] == u_in.u_desc.mem_q[hd_slot][DESC_START_LSB+:3]) &&
-       (u_in.in_hd_desc_q[DESC_LEN_LSB+:11] == u_in.u_desc.mem_q[hd_slot][DESC_LEN_LSB+:11]) &&
-       (u_in.in_hd_decided_q == u_in.in_decided_q[hd_slot]) &&
-       (!u_in.in_hd_decided_q || u_in.in_hd_pass_q == u_in.in_pass_q[hd_slot])));
+  wire [1:0] head_slot = head_ptr[1:0];
+  wire lemma_head = (u_in.in_head_valid_q == (written != 3'd0)) && (!u_in.in_head_valid_q ||
+      ((u_in.in_head_desc_q[DESC_START_LSB+:3] == u_in.u_desc.mem_q[head_slot][DESC_START_LSB+:3]) &&
+       (u_in.in_head_desc_q[DESC_LEN_LSB+:11] == u_in.u_desc.mem_q[head_slot][DESC_LEN_LSB+:11]) &&
+       (u_in.in_head_decided_q == u_in.in_decided_q[head_slot]) &&
+       (!u_in.in_head_decided_q || u_in.in_head_pass_q == u_in.in_pass_q[head_slot])));
 
   // The reader, while it reads a frame of the tracked port, reads the head, which has
   // passed, row by row
   wire [2:0] head_rows = rows_of(t_hd_start, t_hd_len);
   wire reading_t = u_elim.el_busy_q && (u_elim.el_port_q == TRACK_PORT);
-  wire lemma_reader = !reading_t || (u_in.in_hd_valid_q && u_in.in_hd_decided_q &&
-      u_in.in_hd_pass_q && (u_elim.el_rows_q != 2'd0) && ({1'b0, u_elim.el_rows_q} < head_rows) &&
+  wire lemma_reader = !reading_t || (u_in.in_head_valid_q && u_in.in_head_decided_q &&
+      u_in.in_head_pass_q && (u_elim.el_rows_q != 2'd0) && ({1'b0, u_elim.el_rows_q} < head_rows) &&
       (u_elim.el_row_q == t_hd_start[2:1] + (head_rows[1:0] - u_elim.el_rows_q)));
 
   // The tracked frame against the design
   wire [2:0] tr_slot_offset = {tr_row_q, tr_high_q} - tr_start_q;
   wire tr_beat_inside = !tr_has_beat_q || ({1'b0, tr_slot_offset} < beats_of(tr_len_q));
-  wire [2:0] tr_desc_slot = hd_ptr + tr_ahead_q;
+  wire [2:0] tr_desc_slot = head_ptr + tr_ahead_q;
   wire [1:0] tr_desc_index = tr_desc_slot[1:0];
   wire [3:0] tr_stored = wr_ptr - start_ptr;
   wire [2:0] tr_stored_offset = {tr_row_q, tr_high_q} - start_ptr[2:0];
-  wire tr_clean = !u_in.in_noroom_q && !u_in.in_off_q;
+  wire tr_clean = !u_in.in_no_room_q && !u_in.in_off_q;
   wire lemma_idle = ((tr_state_q != TR_IDLE) || ((tr_beats_q == 4'd0) && !tr_has_beat_q)) &&
       (!(tr_state_q == TR_IDLE || tr_state_q == TR_RECV || tr_state_q == TR_CLOSED) ||
        (!tr_decided_q && (tr_rows_read_q == 3'd0) && !tr_land_q)) && (tr_state_q <= TR_DONE);
@@ -564,20 +562,14 @@ module mms_frer_rxbuf_formal (
       ((u_in.in_start_s1 == tr_start_q) && (u_in.in_len_s1 == tr_len_q) && tr_beat_inside)));
   wire lemma_held = (tr_state_q != TR_HELD) || ((tr_ahead_q < written) &&
       (u_in.u_desc.mem_q[tr_desc_index][DESC_START_LSB+:3] == tr_start_q) &&
-      (u_in.u_desc.mem_q[tr_desc_index][DESC_LEN_LSB+:11] == tr_len_q) && tr_beat_inside &&
+      (u_in.u_desc.mem_q[tr_desc_index][DESC_LEN_LSB+:11] == tr_len_q) &&
+      tr_beat_inside &&
       (tr_decided_q ? ((tr_ahead_q < decided) && (u_in.in_pass_q[tr_desc_index] == tr_pass_q)) :
        ((tr_ahead_q >= decided) && (tr_dec_ahead_q == tr_ahead_q - decided))));
   wire lemma_rows = (tr_state_q != TR_HELD) || (tr_ahead_q != 3'd0 ? (tr_rows_read_q == 3'd0) :
       (reading_t ? (tr_rows_read_q == rows_of(
       tr_start_q, tr_len_q
   ) - {1'b0, u_elim.el_rows_q}) : (tr_rows_read_q == 3'd0)));
-
-  // The tracked beat is still in the buffer, and a read of it in flight
-  // carries it
-  wire [31:0] stored_value = tr_high_q ? u_in.u_buf.mem_q[tr_row_q][63:32] :
-      u_in.u_buf.mem_q[tr_row_q][31:0];
-  wire lemma_memory = !(tr_has_beat_q && (tr_state_q == TR_RECV || tr_state_q == TR_CLOSED ||
-      tr_state_q == TR_HELD) && (tr_state_q != TR_CLOSED || kept_s1)) || (stored_value == tr_value_q);
 
   always_ff @(posedge clk) begin
     if (!init_q) begin
@@ -613,9 +605,7 @@ module mms_frer_rxbuf_formal (
       c_wrap :
       cover (tr_has_beat_q && tr_row_q == 2'd0 && tr_start_q[2:1] == 2'd3 && tr_state_q == TR_HELD);
       c_four_held : cover (held_q == 3'd4 && tr_at_head);
-      c_reuse :
-      cover (wr_en && tr_popped_q && tr_has_beat_q && (wr_row == tr_row_q) &&
-                       (wr_high == tr_high_q));
+      c_reuse : cover (tr_write_hit && tr_popped_q && tr_has_beat_q);
 `endif
     end
   end

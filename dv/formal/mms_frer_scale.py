@@ -33,15 +33,15 @@ DEFS = [
 IN = [
     ("(FR_RX_BEAT_W != 11)", "(FR_RX_BEAT_W != 3)"),
     ("(FR_RX_ROW_W != 10)", "(FR_RX_ROW_W != 2)"),
-    ("output wire [10:0] hd_start,", "output wire [ 2:0] hd_start,"),
+    ("output wire [10:0] head_start,", "output wire [ 2:0] head_start,"),
     ("input  wire [ 9:0] rd_addr,", "input  wire [ 1:0] rd_addr,"),
 ]
 
 ELIM = [
     ("(FR_RX_BEAT_W != 11)", "(FR_RX_BEAT_W != 3)"),
     ("(FR_RX_ROW_W != 10)", "(FR_RX_ROW_W != 2)"),
-    ("input  wire [10:0] a_hd_start,", "input  wire [ 2:0] a_hd_start,"),
-    ("input  wire [10:0] b_hd_start,", "input  wire [ 2:0] b_hd_start,"),
+    ("input  wire [10:0] a_head_start,", "input  wire [ 2:0] a_head_start,"),
+    ("input  wire [10:0] b_head_start,", "input  wire [ 2:0] b_head_start,"),
     ("output wire [ 9:0] a_rd_addr,", "output wire [ 1:0] a_rd_addr,"),
     ("output wire [ 9:0] b_rd_addr,", "output wire [ 1:0] b_rd_addr,"),
     ("ROW_ONE = 10'd1;", "ROW_ONE = 2'd1;"),
@@ -50,7 +50,7 @@ ELIM = [
 GEN = [
     ("(FR_DESC_PTR_W != 6)", "(FR_DESC_PTR_W != 3)"),
     ("(FR_DESC_IDX_W != 5)", "(FR_DESC_IDX_W != 2)"),
-    ("(FR_GD_W != 41)", "(FR_GD_W != 34)"),
+    ("(FR_GEN_DESC_W != 41)", "(FR_GEN_DESC_W != 34)"),
     ("(FR_GEN_ROW_W != 9)", "(FR_GEN_ROW_W != 2)"),
     ("output wire [  5:0] desc_tail,", "output wire [  2:0] desc_tail,"),
     ("input  wire [  5:0] a_desc_ptr,", "input  wire [  2:0] a_desc_ptr,"),
@@ -66,7 +66,7 @@ GEN = [
 REP = [
     ("(FR_DESC_PTR_W != 6)", "(FR_DESC_PTR_W != 3)"),
     ("(FR_DESC_IDX_W != 5)", "(FR_DESC_IDX_W != 2)"),
-    ("(FR_GD_W != 41)", "(FR_GD_W != 34)"),
+    ("(FR_GEN_DESC_W != 41)", "(FR_GEN_DESC_W != 34)"),
     ("(FR_GEN_ROW_W != 9)", "(FR_GEN_ROW_W != 2)"),
     ("input  wire [ 5:0] desc_tail,", "input  wire [ 2:0] desc_tail,"),
     ("output wire [ 5:0] desc_ptr,", "output wire [ 2:0] desc_ptr,"),
@@ -83,14 +83,14 @@ REP = [
 # proof scripts), so the reader may run at any pace. Every pace the output
 # stage allows is among them, and the output stage leaves the proofs' cone.
 ELIM_READER = ELIM + [
-    ("wire cont_room = (bq_pending + {2'b00, cont_beats}) <= BQ_FULL;", "wire cont_room;"),
-    ("wire start_room = bq_pending <= BQ_START_MAX;", "wire start_room;"),
-    ("wire frame_room = el_fq_count_q != FQ_FULL;", "wire frame_room;"),
+    ("wire continue_room = (beat_queue_pending + {2'b00, continue_beats}) <= BEAT_QUEUE_FULL;", "wire continue_room;"),
+    ("wire start_room = beat_queue_pending <= BEAT_QUEUE_START_MAX;", "wire start_room;"),
+    ("wire frame_room = el_frame_queue_count_q != FRAME_QUEUE_FULL;", "wire frame_room;"),
 ]
 
 REP_READER = REP + [
     ("wire fifo_room = rep_fifo_count_q <= FIFO_ROOM_MAX;", "wire fifo_room;"),
-    ("wire skipping = rep_disc_q || rep_flush_q;", "wire skipping;"),
+    ("wire skipping = rep_discard_q || rep_flush_q;", "wire skipping;"),
 ]
 
 COPIES = [

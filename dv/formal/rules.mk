@@ -8,7 +8,7 @@ FORMAL_RCVY_TASKS := rcvy_timing rcvy_interlock rcvy_once_bmc
 FORMAL_ISSUE_TASKS := rcvy_sw_bound rcvy_exp_bound
 FORMAL_ONCE_TASKS := rcvy_once
 FORMAL_BUF_TASKS := rxbuf_owner rxbuf_order rxbuf_owner_b rxbuf_order_b txbuf_owner txbuf_order \
-  txbuf_egress rxbuf_reach txbuf_reach
+  txbuf_discard txbuf_egress rxbuf_reach txbuf_reach txbuf_discard_reach
 FORMAL_RUNS := $(addprefix mms_asm:,$(FORMAL_TASKS)) $(addprefix mms_merge:,$(FORMAL_TX_TASKS)) \
   $(addprefix mms_gcl:,$(FORMAL_GCL_TASKS)) $(addprefix mms_frer_rcvy:,$(FORMAL_RCVY_TASKS)) \
   $(addprefix mms_frer_rcvy_issue:,$(FORMAL_ISSUE_TASKS)) \
