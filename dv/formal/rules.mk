@@ -1,6 +1,7 @@
 # Formal proofs of the reassembly, transmit merge, gate list, recovery engine and replication buffer invariants
 
-FORMAL_BUILD := build/formal
+# The job files name the scaled copies in this folder, so it can't be moved
+override FORMAL_BUILD := build/formal
 FORMAL_TASKS := hold close order once good drain pending wrap
 FORMAL_TX_TASKS := merge_words txq_order merge_fragment merge_order merge_once merge_delay
 FORMAL_GCL_TASKS := gcl_events gcl_jump gcl_step gcl_reach gcl_jump_reach
