@@ -403,9 +403,7 @@ module mms_gcl (
       gcl_commit_q <= cfg_commit;
       if (!cfg_gate_en) begin
         gcl_commit_wait <= 1'b0;
-      end else if (gcl_jump_restart && (gcl_pending || cfg_commit)) begin
-        gcl_commit_wait <= 1'b1;
-      end else if (gcl_commit_defer) begin
+      end else if ((gcl_jump_restart && gcl_pending) || gcl_commit_defer) begin
         gcl_commit_wait <= 1'b1;
       end else if (gcl_again_start) begin
         gcl_commit_wait <= 1'b0;

@@ -140,6 +140,7 @@ module mms_gcl_start_time (
     if (!rst_n) begin
       start_state  <= ST_IDLE;
       start_count  <= COUNT_ZERO;
+      start_any_q  <= 1'b0;
       start_done   <= 1'b0;
       start_add_go <= 1'b0;
     end else begin
@@ -147,6 +148,7 @@ module mms_gcl_start_time (
       start_add_go <= 1'b0;
       if (start_req) begin
         start_state  <= ST_MARGIN;
+        start_any_q  <= start_any;
         start_add_go <= 1'b1;
       end else if (start_abort) begin
         start_state <= ST_IDLE;
@@ -229,7 +231,6 @@ module mms_gcl_start_time (
   // the margin point.
   always @(posedge clk) begin
     if (start_req) begin
-      start_any_q      <= start_any;
       start_base_q     <= start_base;
       start_cycle_q    <= start_cycle;
       start_interval_q <= start_interval;

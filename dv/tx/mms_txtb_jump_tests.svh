@@ -596,10 +596,120 @@ task automatic gate_test_jump_twice();
   jump_finish();
 endtask
 
+// Commits while the restart time is still being computed. Every round runs a
+// list, plans a jump to 5,000 ns before a grid point G of it, so that S = G,
+// and commits at edge j + d, for every d from 0 to 100, which spans the 97
+// cycles in which the restart time becomes known and a few cycles past them.
+// Half the rounds jump forward (base behind the new time), half jump back past
+// the base (N negative). The new base lies 1 ns before S, at S, half a cycle
+// time after S, or in the past with a grid point at M or at M + 1 ns, where M
+// is the commit's own sample plus 2,000 ns. A switch time computed from any
+// other sample moves by one cycle time in the last two.
+task automatic gate_test_jump_commit_computing();
+  longint unsigned start;
+  int rounds = 0;
+  int switch_first = 0;
+  int unsigned intervals[4] = '{1_100, 1_700, 2_300, 900};
+  string base_names[8] = '{
+      "S - 1",
+      "S",
+      "S + half a cycle",
+      "in the past, grid at M + 1",
+      "S - 1",
+      "S",
+      "S + half a cycle",
+      "in the past, grid at M"
+  };
+  gate_set_time(64'd1_000_000_000 * 64'd5_800 + gate_range(0, 999_000_000));
+  gate_enable_settled(8'hC3);
+  foreach (intervals[i]) gate_write_entry(i, jump_ops[i], 8'(1 << i), intervals[i]);
+  jump_run_list(gate_now() + 3_000, 6_000, 4, start);
+  gate_wait(2_000);
+  for (int back = 0; back < 2; back++) begin
+    for (int d = 0; d <= 100; d++) begin
+      longint unsigned cycle_time = gate_model.oper_cycle_time;
+      longint unsigned new_cycle = 64'd6_000 + 64'd1_000 * 64'(d % 3);
+      longint unsigned grid;
+      longint unsigned base;
+      longint unsigned n;
+      longint unsigned w;
+      string what;
+
+      // Restart point G on the running list's grid
+      if (back) grid = gate_model.oper_base - 2 * cycle_time;
+      else begin
+        grid = gate_model.oper_base;
+        while (grid < gate_now() + 30_000) grid += cycle_time;
+      end
+      n = gate_edges + 40;
+      w = n + 64'(d);
+      jump_at(n, grid - 5_000);
+      case (d % 4)
+        0: base = grid - 1;
+        1: base = grid;
+        2: base = grid + new_cycle / 2 + 1;
+        default: base = gate_time_at(w + 1) + 2_000 + 64'(d % 8 == 3) - 64'(1 + d % 3) * new_cycle;
+      endcase
+      what = $sformatf(
+          "%s, commit at j + %0d, base %s",
+          back ? "back past the base" : "forward",
+          d,
+          base_names[d%8]
+      );
+      gate_write_config(base, 32'(new_cycle), 3);
+
+      // The commit completing at edge w = j + d
+      gate_commit_at(w, start);
+      gate_check(gate_access_edge == w, $sformatf(
+                 "%s: commit completed at edge %0d, %0d planned", what, gate_access_edge, w));
+
+      // List reads while the commit waits, which move the list read index off entry 0
+      for (int k = 0; gate_edges < n + 110; k++) begin
+        int index = 1 + k % 3;
+        mms_txgate_model::entry_t entry = gate_model.admin[index];
+        if (k % 2)
+          gate_expect(TX_REG_LIST_BASE + 12'(8 * index + 4), entry.interval, $sformatf(
+                      "%s: interval of admin entry %0d", what, index));
+        else
+          gate_expect(TX_REG_LIST_BASE + 12'(8 * index), {22'd0, entry.op, entry.states}, $sformatf(
+                      "%s: word 0 of admin entry %0d", what, index));
+      end
+      gate_wait_until_edge(n + 3);
+      gate_check(gate_model.jumps.size() > 0 && gate_model.jumps[$].cycle == n, $sformatf(
+                 "%s: the model saw the jump at edge %0d", what, n));
+      if (gate_model.jumps.size() == 0) break;
+      gate_check(gate_model.jumps[$].restarts && !gate_model.jumps[$].recomputes, $sformatf(
+                 "%s: the jump restarts the list with nothing pending", what));
+      jump_check_time(gate_model.jumps[$].start_ns, jump_hand_restart(
+                      gate_model.oper_base, cycle_time, gate_time_at(n)), $sformatf(
+                      "%s: model restart time", what));
+      jump_check_time(gate_model.jumps[$].start_ns, grid, $sformatf("%s: restart time", what));
+
+      // The switch time follows the commit rule from the commit's own sample
+      jump_check_time(start, jump_hand_switch(base, new_cycle, gate_time_at(w + 1)), $sformatf(
+                      "%s: switch time", what));
+      if (!(gate_model.restart_wait && gate_model.restart_time < start)) switch_first++;
+      jump_follow(n, 1, what);
+
+      // A full list cycle of the new list before the next jump
+      gate_wait(3_000);
+      rounds++;
+    end
+  end
+  $display("rounds %0d, switch at or before S in %0d", rounds, switch_first);
+  gate_check(rounds == 202, "every round ran");
+  gate_check(switch_first > 0 && switch_first < rounds, "both orders of restart and switch occur");
+  jump_finish();
+endtask
+
 // A commit while RESTART is 1 goes pending; the list still restarts at S
 // unless the switch comes first
 task automatic gate_test_jump_commit();
   longint unsigned start;
+  if ($test$plusargs("computing")) begin
+    gate_test_jump_commit_computing();
+    return;
+  end
   gate_set_time(64'd1_000_000_000 * 64'd5_500 + gate_range(0, 999_000_000));
   gate_enable_settled(8'hC3);
   jump_write_list(4, 5_000);
