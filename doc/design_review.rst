@@ -360,7 +360,7 @@ the list only when no commit was pending, and finding 1 changed that.
    * - A commit that completes at edge j + 1 or j + 2, after the jump but before ``RESTART`` reads 1, was covered by neither "pending at the jump" nor "accepted while ``RESTART`` is 1".
      - medium
      - With the fix above the two readings give the same outcome: the list restarts at S and the commit switches at its own time, computed from its own sample.
-     - ``test-tx-gate-jump-commit``, ``test-tx-gate-jump-random-commits``, ``-2``
+     - ``test-tx-gate-jump-commit-computing`` (commits at every cycle from j to j + 100)
    * - After a small step forward of 1,000 ns on a list of two 64 ns entries in a 65 ns cycle, the passed events come one every 20 cycles while new ones fall due every 10.2 cycles, so the engine never catches up.
      - medium
      - Not fixed. The catch-up rate of the event engine is unchanged, and the case is in the known issues. It needs a list at the minimum interval and a step of ptp_time.

@@ -643,7 +643,7 @@ can be reached.
      - every reachable bin
      - 134 of 134 (120 covergroup bins and the 14 checker cover properties), none ignored
 
-Every branch is reached. The two lines not reached are in mms_gcl, where a commit accepted while a restart time is still being computed waits for it, and no test commits in those 97 cycles. Two branches of mms_merge are reached only by tests
+Every line and branch is reached. Two branches of mms_merge are reached only by tests
 written for them. ``test-tx-abandon-continuation-header`` (10 Gb/s) and
 ``test-tx-abandon-continuation-header-2g5`` break a 124-octet preemptable frame
 for a 64-octet express frame and take ``link_up`` low in the decision step of
@@ -964,6 +964,9 @@ from 3 cycles after the sample that passes the restart time up to that cycle.
    * - ``gate-jump-random-commits``, ``gate-jump-random-commits-2``
      - As above, with a commit of a new base time (up to 1 ms behind or 60,000 ns ahead) before 40% of the steps. A commit left pending far ahead at the end of a list is dropped by clearing ``GATE_EN``.
      - As above, cycle by cycle.
+   * - ``gate-jump-commit-computing``
+     - 202 rounds of a list, a jump (half forward, half back past the base) and a commit of a new base d cycles after it, for every d from 0 to 100, so commits land in the first cycle after the jump, all through the restart computation (busy up to j + 91 forward and j + 94 back) and in the first idle cycles. New bases lie 1 ns before the restart time, at it, half a cycle after it, or in the past with a grid point at the margin or 1 ns after it.
+     - Cycle by cycle against the model, restart and switch times against the rules of Time steps, the pins and ``STATUS`` through the restart and the switch, admin list reads while the commit waits, and one full list cycle after each switch.
    * - ``gate-jump-traffic``
      - Random lists under express and preemptable traffic, with two jumps of up to 1 s per list.
      - The bench model's checks of hold on the line and of every counter, ``TIME_JUMPS`` included.

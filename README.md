@@ -307,10 +307,18 @@ Transmit block:
   and if `ptp_time` advances by more than about 9 ns per cycle, events at the
   minimum interval come late, still in order.
 - The time jump proof is a bounded check of 22 cycles, shorter than a restart.
-  Restart and switch times after a jump are checked in simulation only, and no
-  test commits in the 97 cycles in which a restart time is being computed, so
-  the two lines of mms_gcl that defer such a commit are not reached. gcl_reach takes about 300 s of the formal
-  job limit of 420 s on a loaded machine.
+  Restart and switch times after a jump are checked in simulation only.
+  gcl_events and gcl_reach take 300 to 400 s of the formal job limit of 420 s
+  when the machine runs other work, and more than the limit at a load of
+  about 40 on 8 cores.
+- A commit's switch time is known only when the start-time unit has computed
+  it, up to 91 cycles after the commit (about 188 after a jump, for a commit
+  accepted while the restart time is computed). Small forward steps of
+  `ptp_time` in that window can pass the switch time before it is known, and
+  the switch would then come only once it is known. This was found by reading
+  the design, not in simulation. The specification gives no bound for this case,
+  the model takes the switch time as known at once, and no test makes such
+  steps.
 - A gate disable in the same cycle as a switch installs the pending list, and
   its copy-back runs, before the list stops.
 - The link-loss abandon tests run at 10 Gb/s only, apart from a continuation
