@@ -225,8 +225,8 @@ Changes from release 1.0:
 | test plan cover points, sampled at the ports | every reachable bin | 134 of 134 (120 covergroup bins and 14 checker cover properties) | `make coverage` |
 | mutants | every row killed or proved equivalent, at most two waived | 30 of 30 killed (rows 10 and 27 left with their lines and rows 31 and 32 were drawn in their place) | `make mutants` |
 | formal proofs on mms_merge with its buffers and on mms_gcl | all pass | 11 of 11 jobs: merge word order and buffer order by abc pdr, fragment sizes, octet order and once, and express delay by k-induction at depth 3, all without a bound, on copies with the 60-octet figures scaled to 12; the jump detection without a bound; gate events (30 cycles) and a jump firing no passed event (22 cycles) as bounded checks; three covers reached | `make formal` |
-| synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +75.9 ps, 32,132 cells, 4,911 um2 | `make synth SYN_TOP=mms_tx` |
-| layout at the slow and fast corners | routed, no DRC, no negative setup or hold slack, equal to the RTL | 41,041 cells at 52% utilisation, all 41,902 nets routed, 0 DRC lines; setup +799.2 / +1,028.2 ps and hold +51.2 / +16.6 ps at the slow / fast corner; routed netlist proved equal to the RTL; gate-level smoke test from X passes with every control output known after reset | `make pnr SYN_TOP=mms_tx` |
+| synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +114.9 ps, 32,101 cells, 4,910 um2 | `make synth SYN_TOP=mms_tx` |
+| layout at the slow and fast corners | routed, no DRC, no negative setup or hold slack, equal to the RTL | 40,925 cells at 52% utilisation, all 41,755 nets routed, 0 DRC lines; setup +750.3 / +1,005.0 ps and hold +53.7 / +17.6 ps at the slow / fast corner; routed netlist proved equal to the RTL; gate-level smoke test from X passes with every control output known after reset | `make pnr SYN_TOP=mms_tx` |
 | protocol models of the merge and of verify and respond | no violation | 5 runs hold, up to 2,717,132 states | `make model` |
 
 ## Release 1.0 of the frame replication and elimination block
@@ -254,7 +254,7 @@ corruption or hang. The figures below were measured on the release RTL.
 | mutants | every row killed or proved equivalent, at most two waived | 30 of 30 killed, two of them by tests added for them, at least four rows per unit (row 14 left with its line and row 32 was drawn in its place) | `make mutants` |
 | formal proofs on mms_frer_rcvy and the buffers | all pass | 15 of 15 jobs: decision timing and the interlock (abc pdr), the 74-cycle access bound and the 69-cycle expiry bound (k-induction at depth 4), no sequence number passed twice by the shadow (k = 2) and by the engine as a bounded check of 16 cycles; on copies with 8-beat buffers and 4 descriptors, each receive buffer's ownership and order (both ports) and the send buffer's ownership and per-egress order, all without a bound (k = 3), what leaves m_a and m_b as a bounded check of 15 cycles, and two covers reached; the records against a shadow in issue order are proved without a bound (k = 5) outside CI, which together with the shadow's proof gives the engine's once property for all time | `make formal`, and `make formal FORMAL_RCVY_TASKS=rcvy_record` for the records |
 | synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +231.9 ps, 75,600 cells (21,818 registers), 17,505 um2, with the twenty register files as black boxes | `make synth SYN_TOP=mms_frer` |
-| layout at the slow and fast corners, whole, with the twenty register files | routed, no DRC, no negative setup or hold slack, equal to the RTL | 100,924 cells and 20 register files at 37% utilisation of the standard cells, all 104,449 nets routed, 0 DRC lines; setup +359.9 / +849.9 ps and hold +44.7 / +15.0 ps at the slow / fast corner; routed netlist proved equal to the RTL with the register files compared at their pins; gate-level smoke test from X with the register files' simulation model passes with every control output known after reset | `make pnr SYN_TOP=mms_frer` |
+| layout at the slow and fast corners, whole, with the twenty register files | routed, no DRC, no negative setup or hold slack, equal to the RTL | 109,212 cells and 20 register files at 39% utilisation of the standard cells, all 112,726 nets routed, 0 DRC lines; setup +486.8 / +915.8 ps and hold +47.6 / +14.4 ps at the slow / fast corner; routed netlist proved equal to the RTL with the register files compared at their pins; gate-level smoke test from X with the register files' simulation model passes with every control output known after reset | `make pnr SYN_TOP=mms_frer` |
 | protocol models | no violation, each design rule shown necessary | 11 runs hold (the largest 6,675,742 states), 14 counterexamples reproduced with a rule removed | `make model`, `make model-cex` |
 
 ## Known issues
@@ -271,8 +271,8 @@ All blocks:
   synchronizer. Glitches on those nets are not looked for.
 - `make pnr` has no sign-off DRC or LVS deck for ASAP7 beyond the flow's own
   router check, and the gate-level tests run without SDF delays. Hold slack at
-  the fast corner is met with little margin (+19.3 ps receive, +16.6 ps
-  transmit, +15.0 ps replication).
+  the fast corner is met with little margin (+19.3 ps receive, +17.6 ps
+  transmit, +14.4 ps replication).
 
 Receive block:
 
@@ -344,8 +344,8 @@ Frame replication and elimination block:
 - The register files have one Liberty view, which times them at both corners,
   and the layout places them in columns with metal-5 strips over their pin
   edges, because a third of their metal-4 pins lie 0.024 um from their own
-  power straps. The clock tree has about 235 ps of skew, so hold repair adds
-  about a fifth of the cells as buffers.
+  power straps. The clock tree has about 280 ps of skew, so hold repair adds
+  about 7,100 buffers.
 - A send egress sends one beat per cycle with no idle cycle between frames
   only while the frames it reaches all go to the same ports. With A-only and
   B-only frames interleaved it can idle, because it reads rows that hold only
