@@ -1386,17 +1386,20 @@ the proofs (Formal proofs, sections Recovery engine and Replication buffers).
    * - txbuf_order
      - each egress takes the committed frames of its mask in commit order, each beat once from the frame's own slots, with its flags and data (discard mode off)
      - unbounded (induction depth 3)
+   * - txbuf_discard
+     - an egress in discard mode takes its frames in commit order, each frame's beats in order and once from its own slots, none of a frame's remaining beats once it skips it, and skips only its own frames
+     - unbounded (induction depth 3)
    * - txbuf_egress
      - each egress sends those frames in order with length, R-TAG position, data octet and last beat (discard mode off)
      - 15 cycles
-   * - rxbuf_reach, txbuf_reach
-     - covers: a reused slot, a frame that wraps, four held frames, a frame leaving ``m_a``
-     - reached by cycle 13 and 12
+   * - rxbuf_reach, txbuf_reach, txbuf_discard_reach
+     - covers: a reused slot, a frame that wraps, four held frames, a frame leaving ``m_a``, a tracked frame cut in discard mode after some of its beats
+     - reached by cycle 13, 12 and 12
 
 The buffer proofs run at 8 beats and 4 descriptors per buffer and frames of
-at most 28 octets. The host egress's output stage, the egresses in discard
-mode (beyond ownership) and the R-TAG's sequence number are checked in
-simulation only.
+at most 28 octets. The host egress's output stage, which frames an egress
+skips in discard mode, the closing beat of a cut frame and the R-TAG's
+sequence number are checked in simulation only.
 
 Not checked
 -----------

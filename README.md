@@ -252,7 +252,7 @@ corruption or hang. The figures below were measured on the release RTL.
 | line and branch coverage of the RTL | 90% | 523 of 523 lines, 505 of 506 branches (the stall count's stop at its maximum, more than 10^6 cycles of a held egress, is not reached) | `make coverage` |
 | test plan cover points, sampled at the ports, by the model and the path models | every reachable bin | 203 of 203 reachable (166 covergroup bins and 37 checker cover properties), with 2 bins the specification rules out ignored and the full close-order queue left out, each with its reason | `make coverage` |
 | mutants | every row killed or proved equivalent, at most two waived | 30 of 30 killed, two of them by tests added for them, at least four rows per unit (row 14 left with its line and row 32 was drawn in its place) | `make mutants` |
-| formal proofs on mms_frer_rcvy and the buffers | all pass | 15 of 15 jobs: decision timing and the interlock (abc pdr), the 74-cycle access bound and the 69-cycle expiry bound (k-induction at depth 4), no sequence number passed twice by the shadow (k = 2) and by the engine as a bounded check of 16 cycles; on copies with 8-beat buffers and 4 descriptors, each receive buffer's ownership and order (both ports) and the send buffer's ownership and per-egress order, all without a bound (k = 3), what leaves m_a and m_b as a bounded check of 15 cycles, and two covers reached; the records against a shadow in issue order are proved without a bound (k = 5) outside CI, which together with the shadow's proof gives the engine's once property for all time | `make formal`, and `make formal FORMAL_RCVY_TASKS=rcvy_record` for the records |
+| formal proofs on mms_frer_rcvy and the buffers | all pass | 17 of 17 jobs: decision timing and the interlock (abc pdr), the 74-cycle access bound and the 69-cycle expiry bound (k-induction at depth 4), no sequence number passed twice by the shadow (k = 2) and by the engine as a bounded check of 16 cycles; on copies with 8-beat buffers and 4 descriptors, each receive buffer's ownership and order (both ports) the send buffer's ownership and per-egress order, and the frame order of an egress in discard mode, all without a bound (k = 3), what leaves m_a and m_b as a bounded check of 15 cycles, and three covers reached; the records against a shadow in issue order are proved without a bound (k = 5) outside CI, which together with the shadow's proof gives the engine's once property for all time | `make formal`, and `make formal FORMAL_RCVY_TASKS=rcvy_record` for the records |
 | synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +231.9 ps, 75,600 cells (21,818 registers), 17,505 um2, with the twenty register files as black boxes | `make synth SYN_TOP=mms_frer` |
 | layout at the slow and fast corners, whole, with the twenty register files | routed, no DRC, no negative setup or hold slack, equal to the RTL | 109,212 cells and 20 register files at 39% utilisation of the standard cells, all 112,726 nets routed, 0 DRC lines; setup +486.8 / +915.8 ps and hold +47.6 / +14.4 ps at the slow / fast corner; routed netlist proved equal to the RTL with the register files compared at their pins; gate-level smoke test from X with the register files' simulation model passes with every control output known after reset | `make pnr SYN_TOP=mms_frer` |
 | protocol models | no violation, each design rule shown necessary | 11 runs hold (the largest 6,675,742 states), 14 counterexamples reproduced with a rule removed | `make model`, `make model-cex` |
@@ -333,8 +333,10 @@ Frame replication and elimination block:
 
 - The buffer proofs run on copies with 8-beat buffers and 4 descriptors, and
   leave out progress, the host egress output stage (beat queue, stripping and
-  m_rcv), the order of frames an egress takes in discard mode and the R-TAG
-  sequence number, which are checked in simulation only. What leaves m_a and
+  m_rcv), which frames an egress skips in discard mode, the closing beat of a
+  cut frame and the R-TAG sequence number, which are checked in simulation
+  only. The discard-mode order proof has no concurrent assertion in
+  simulation, because the send checker stops at discard mode. What leaves m_a and
   m_b is a bounded check of 15 cycles, and the record proof runs outside CI,
   because it takes about 6 minutes alone and 20 on a loaded machine.
 - The engine's close-order queue was never seen full in simulation: the ports
