@@ -9,11 +9,16 @@ package mms_tb_random_pkg;
     if (rng_state == 0) rng_state = 1;
   endfunction
 
+  // One step of a generator's state
+  function automatic int unsigned rng_step(inout longint unsigned state);
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return state[63:32];
+  endfunction
+
   function automatic int unsigned rnd();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[63:32];
+    return rng_step(rng_state);
   endfunction
 
   function automatic int rnd_range(int lo, int hi);
@@ -24,5 +29,30 @@ package mms_tb_random_pkg;
   function automatic bit chance(int percent);
     return int'(rnd() % 100) < percent;
   endfunction
+
+  // A generator of its own, for processes that draw at the same edge, where
+  // simulators order them differently. Every call draws once.
+  class mms_tb_random;
+    longint unsigned state;
+
+    function new(bit [31:0] upper, int unsigned seed, bit [63:0] mask);
+      state = {upper, seed} ^ mask;
+      if (state == 0) state = 1;
+    endfunction
+
+    function int unsigned rnd();
+      return rng_step(state);
+    endfunction
+
+    function int rnd_range(int lo, int hi);
+      int unsigned value = rnd();
+      if (hi <= lo) return lo;
+      return lo + int'(value % (hi - lo + 1));
+    endfunction
+
+    function bit chance(int percent);
+      return int'(rnd() % 100) < percent;
+    endfunction
+  endclass
 
 endpackage

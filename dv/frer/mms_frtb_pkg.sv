@@ -16,6 +16,27 @@ package mms_frtb_pkg;
     rng_seed_with(seed, 32'h6A09_E667, 64'hD1B5_4A32_D192_ED03);
   endfunction
 
+  // Own generator of one source or sink, seeded from +seed= and its instance name
+  class frtb_random extends mms_tb_random;
+    function new(string path);
+      super.new(name_hash(path), plusarg_seed(), 64'hA54F_F53A_5F1D_36F1);
+    endfunction
+
+    static function bit [31:0] name_hash(string path);
+      bit [31:0] hash = 32'h811C_9DC5;
+      int start = 0;
+      foreach (path[i]) if (path[i] == ".") start = i + 1;
+      for (int i = start; i < path.len(); i++) hash = (hash ^ path[i]) * 32'h0100_0193;
+      return hash;
+    endfunction
+
+    static function int unsigned plusarg_seed();
+      int unsigned seed = 1;
+      void'($value$plusargs("seed=%d", seed));
+      return seed;
+    endfunction
+  endclass
+
   function automatic int beats_of(int octets);
     return (octets + 3) / 4;
   endfunction

@@ -25,7 +25,12 @@ module mms_frtb_sink (
   longint frames_taken;
   longint beats_taken;
 
-  initial tready = 1'b0;
+  frtb_random random;
+
+  initial begin
+    random = new($sformatf("%m"));
+    tready = 1'b0;
+  end
 
   function automatic void stall_for(int cycles);
     stall_left = cycles;
@@ -37,6 +42,8 @@ module mms_frtb_sink (
       frame_octets = 0;
       frame_beats  = 0;
     end else begin
+      bit stall_start, ready;
+      int stall_length;
       if (tvalid === 1'b1 && tready === 1'b1) begin
         beats_taken++;
         frame_beats++;
@@ -48,12 +55,17 @@ module mms_frtb_sink (
           frame_beats  = 0;
         end
       end
-      if (stall_left == 0 && stall_percent > 0 && rnd_range(0, 9999) < stall_percent)
-        stall_left = rnd_range(1, stall_max);
+
+      // Three draws every cycle, used or not, so that a knob changed at the same edge
+      // moves no later draw
+      stall_start = random.rnd_range(0, 9999) < stall_percent;
+      stall_length = random.rnd_range(1, stall_max);
+      ready = random.chance(ready_percent);
+      if (stall_left == 0 && stall_start) stall_left = stall_length;
       if (stall_left > 0) begin
         stall_left--;
         tready <= 1'b0;
-      end else tready <= !hold_low && chance(ready_percent);
+      end else tready <= !hold_low && ready;
     end
   end
 

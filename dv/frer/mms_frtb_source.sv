@@ -33,7 +33,10 @@ module mms_frtb_source #(
   longint beats_taken;
   longint last_take;
 
+  frtb_random random;
+
   initial begin
+    random = new($sformatf("%m"));
     tvalid = 1'b0;
     tdata  = '0;
     tkeep  = '0;
@@ -41,9 +44,12 @@ module mms_frtb_source #(
     tuser  = '0;
   end
 
+  // Two draws for every gap, taken or not, so that a knob changed at the same edge
+  // moves no later draw
   function automatic int draw_gap(int percent, int max_cycles);
-    if (max_cycles <= 0 || !chance(percent)) return 0;
-    return rnd_range(1, max_cycles);
+    bit gap = random.chance(percent);
+    int length = random.rnd_range(1, max_cycles);
+    return (max_cycles > 0 && gap) ? length : 0;
   endfunction
 
   function automatic bit idle();
