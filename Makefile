@@ -43,7 +43,7 @@ CLEAN_DIRS := $(RESULTS) build/elab
 
 -include dv/unit/crc/rules.mk dv/unit/asm/rules.mk dv/tb/rules.mk dv/murphi/rules.mk syn/rules.mk syn/pnr/rules.mk dv/mutants/rules.mk dv/coverage/rules.mk dv/formal/rules.mk
 -include dv/tx/rules.mk dv/tx/gate.mk dv/tx/loopback/rules.mk
--include dv/frer/rules.mk dv/frer/directed.mk dv/frer/registers.mk dv/frer/edges.mk dv/frer/coverage.mk dv/frer/review.mk dv/frer/loopback/rules.mk
+-include dv/frer/rules.mk dv/frer/directed.mk dv/frer/registers.mk dv/frer/edges.mk dv/frer/counters.mk dv/frer/coverage.mk dv/frer/review.mk dv/frer/loopback/rules.mk
 
 .PHONY: all lint test elab clean
 

@@ -2854,9 +2854,13 @@ It is *matched* when it hit generation entry s and the entry has not been
 installed up to edge e + 1 since its lookup (see Installs).
 
 * A matched frame takes stream s's GenSeqNum, which then advances by one modulo
-  65,536, and is sent tagged with that number on the ports of the entry's
-  egress mask. ``GEN_SENT`` of stream s counts it at edge e + 4, two edges
-  after the commit (this is the edge that the counter clear rule refers to).
+  65,536 at edge e + 3, and is sent tagged with that number on the ports of the
+  entry's egress mask. ``GEN_SENT`` of stream s counts it at edge e + 4, two
+  edges after the commit (this is the edge that the counter clear rule refers
+  to). The step one edge after the commit keeps the lookup answer off the
+  number's carry chain. No frame sees it, because the next matched frame
+  commits four edges later at the earliest, but a read of ``GEN_SEQ`` that
+  completes at edge e + 3 still returns the number the frame took.
 * An unmatched frame is sent untagged on the ports of ``CTRL.DEFAULT_PORTS``
   as it stands after edge e + 1, and counts in ``GEN_UNMATCHED``.
 
@@ -2969,7 +2973,9 @@ Registers
 The APB3 slave has a 12-bit byte address and 32-bit data. ``paddr[1:0]`` is
 ignored, ``prdata`` is 0 outside a read, and reserved bits read 0 and ignore
 writes. A write takes effect at the edge that completes it, and a write that
-gets ``pslverr`` changes nothing. Accesses complete without wait states
+gets ``pslverr`` changes nothing. A read returns the registers as they stand
+after the edge that ends its setup phase, so a read without wait states that
+completes at edge c shows the state after edge c - 1. Accesses complete without wait states
 (``pready`` high) except reads of the recovery counter window and accepted
 writes of ``STREAM_CMD``, which wait for the engine (see Engine order and
 access bound). ``pready`` is low during those waits and high otherwise while

@@ -425,17 +425,21 @@ module mms_frtb;
     return 1;
   endfunction
 
-  // The head frame of an egress is skipped, in every branch
+  // The head frame of an egress is skipped, in every branch. The count
+  // comes after the frame's commit, and no later than 34 cycles after the
+  // egress leaves discard mode.
   function automatic frtb_expect skip_head(int which);
-    frtb_model  list[$];
+    frtb_model list[$];
     frtb_expect e;
+    longint hi = edge_now + 1_000_000_000;
+    if (egress_state[which] == 0 && episodes[which].size() != 0) hi = episodes[which][$].leave + 34;
     branches(list);
     foreach (list[i]) begin
       frtb_expect head;
       if (which == 1 && list[i].expect_a.size() != 0) head = list[i].expect_a.pop_front();
       if (which == 2 && list[i].expect_b.size() != 0) head = list[i].expect_b.pop_front();
-      if (which == 1) list[i].port_cnt[FR_CNT_A_SKIPPED]++;
-      if (which == 2) list[i].port_cnt[FR_CNT_B_SKIPPED]++;
+      list[i].count_port(which == 1 ? FR_CNT_A_SKIPPED : FR_CNT_B_SKIPPED,
+                         head != null ? head.close_edge + 2 : edge_now, hi);
       if (i == 0) e = head;
     end
     skipped_seen[which]++;
@@ -454,6 +458,7 @@ module mms_frtb;
     string port_name = which == 1 ? "m_a" : "m_b";
     int last = o.data.size() - 1;
     frtb_expect e = egress_head(which);
+    frtb_expect skipped_alike;
     if (o.user[last][FR_TUSER_ABORT] === 1'b1) begin
       bit ok;
       while (e != null && !prefix_match(
@@ -475,6 +480,16 @@ module mms_frtb;
       void'(skip_head(which));
       return;
     end
+    // Frames that must be skipped go first. A frame sent with the contents
+    // of one of them may still be a later frame, because short unmatched
+    // frames are often alike, so it fails only if no later frame matches.
+    while (e != null && must_skip(
+        which, e.close_edge
+    )) begin
+      if (frame_diff(which, o, e) == "") skipped_alike = e;
+      void'(skip_head(which));
+      e = egress_head(which);
+    end
     while (e != null && frame_diff(
         which, o, e
     ) != "" && may_skip(
@@ -483,11 +498,11 @@ module mms_frtb;
       void'(skip_head(which));
       e = egress_head(which);
     end
-    if (e != null && frame_diff(which, o, e) == "" && must_skip(which, e.close_edge))
+    if (skipped_alike != null && (e == null || frame_diff(which, o, e) != ""))
       check(0, $sformatf(
             "%s sent the %s, committed while the egress held its stalled beat (episode %0d to %0d, left %0d)",
             port_name,
-            e.what,
+            skipped_alike.what,
             episodes[which][$].enter,
             episodes[which][$].closed,
             episodes[which][$].leave
@@ -544,7 +559,11 @@ module mms_frtb;
         check(valid !== 1'b1, $sformatf(
               "%s sends no beat in discard mode", which == 1 ? "m_a" : "m_b"));
         if (ready === 1'b1) begin
+          frtb_model list[$];
           ep.leave = edge_now;
+          branches(list);
+          foreach (list[i])
+          list[i].skips_close(which == 1 ? FR_CNT_A_SKIPPED : FR_CNT_B_SKIPPED, edge_now);
           cover_note(NOTE_DISCARD, which, 2);
           egress_state[which] = 0;
         end
@@ -583,8 +602,8 @@ module mms_frtb;
       if (which == 2 && m.expect_b.size() != 0) e = m.expect_b.pop_front();
 
       // SENT counts when the expected frame's last beat leaves
-      if (which == 1) m.port_cnt[FR_CNT_A_SENT]++;
-      if (which == 2) m.port_cnt[FR_CNT_B_SENT]++;
+      if (which != 0)
+        m.count_port(which == 1 ? FR_CNT_A_SENT : FR_CNT_B_SENT, edge_now, m.count_hi(edge_now));
       if (e == null) keep.push_back(0);
       else
         keep.push_back(frame_diff(which, o, e) == "" || (e.alt != null && frame_diff(which, o, e.alt
@@ -804,8 +823,12 @@ module mms_frtb;
   // Send buffer room, from the release rules of the specification: a
   // committed frame is released in commit order once every egress of its
   // mask has sent it, at most 4 cycles after the last beat of its last copy,
-  // and possibly while up to 8 beats of each egress are still to leave. The
+  // and possibly while up to 12 beats of each egress are still to leave. The
   // check runs while neither egress can enter discard mode.
+  //
+  // The specification gives no release time for a frame with an empty mask.
+  // We take it as released by 4 cycles after its commit, the bound of a
+  // frame whose last copy left at the commit.
   class frtb_gen_held;
     int beats;
     bit [1:0] ports;
@@ -829,7 +852,7 @@ module mms_frtb;
     frtb_gen_held h;
     branches(list);
     foreach (list[i]) list[i].gen_rerouted = 0;
-    if (gen_held.size() == 0 || gen_held[$].commit != edge_now - 1) return;
+    if (gen_held.size() == 0 || gen_held[$].commit != edge_now + 1) return;
     h = gen_held[$];
     for (int e = 0; e < 2; e++) begin
       if (h.ports[e]) gen_position[e] -= beats_of(model.last_gen_length);
@@ -843,7 +866,7 @@ module mms_frtb;
     frtb_gen_held h = new();
     h.beats  = beats;
     h.ports  = model.last_gen_ports;
-    h.commit = edge_now;
+    h.commit = edge_now + 2;
     for (int e = 0; e < 2; e++) begin
       if (h.ports[e]) gen_position[e] += beats_of(model.last_gen_length);
       h.position[e]  = gen_position[e];
@@ -878,7 +901,7 @@ module mms_frtb;
       for (int e = 0; e < 2; e++)
       if (h.ports[e]) begin
         if (h.last_edge[e] < 0 || edge_now < h.last_edge[e] + 4) sure = 0;
-        if (seen[e] + 8 < h.position[e]) possible = 0;
+        if (seen[e] + 12 < h.position[e]) possible = 0;
       end
       if (h.ports == 0 && edge_now < h.commit + 4) sure = 0;
       if (!sure) begin
@@ -900,8 +923,9 @@ module mms_frtb;
     if (in_gen != null) begin
       stored_hi = in_gen.frame.beats();
       stored_lo = stored_hi;
-      if (stored_hi > 501 || in_gen.keep_error || in_gen.len_field == 0 ||
-          in_gen.len_field > FR_MAX_LEN || in_gen.frame.data.size() > in_gen.len_field)
+      if (stored_hi > 501 || !in_gen.en || in_gen.keep_error || in_gen.len_field == 0 ||
+          in_gen.len_field > FR_MAX_LEN || in_gen.frame.data.size() > in_gen.len_field ||
+          (in_gen.looked_up && in_gen.hit && in_gen.len_field > FR_GEN_TAGGED_MAX))
         stored_lo = 0;
       if (u_src_gen.current != null && (u_src_gen.current.abort ||
           (u_src_gen.current.len_field >= 0 &&
@@ -1300,14 +1324,13 @@ module mms_frtb;
     if (error) check(0, $sformatf("read 0x%03x without pslverr", addr));
   endtask
 
-  // A read whose value the model knows at this time
+  // A read whose value the model knows, sampled at the edge that completes it
   task automatic reg_check(bit [11:0] addr);
-    bit [31:0] value, want;
-    bit known;
+    bit [31:0] value;
+    string want;
     reg_read(addr, value);
-    known = model.read_value(addr, want);
-    check(!known || value === want, $sformatf(
-          "read 0x%03x = 0x%08x, model 0x%08x", addr, value, want));
+    check(read_allowed(addr, cycle, value, want), $sformatf(
+          "read 0x%03x = 0x%08x at edge %0d, model %s", addr, value, cycle, want));
   endtask
 
   // Tables and stream settings
@@ -1491,6 +1514,47 @@ module mms_frtb;
     end
   endfunction
 
+  // Frames of an egress that discard mode may skip before the model knows
+  function automatic int skips_open(int which);
+    frtb_expect queue[$];
+    int count = 0;
+    if (which == 1) queue = model.expect_a;
+    else queue = model.expect_b;
+    foreach (queue[i])
+    if (egress_state[which] != 0 || may_skip(which, queue[i].close_edge)) count++;
+    return count;
+  endfunction
+
+  // A read that completes at edge c shows the state after edge c - 1
+  localparam int READ_LAG = 1;
+
+  // A read of a port counter, GEN_SEQ or GEN_SENT that completes at edge c,
+  // or of any register the model knows, against every branch
+  function automatic bit read_allowed(bit [11:0] addr, longint c, bit [31:0] value,
+                                      output string want);
+    frtb_model list[$];
+    bit [11:0] a = {addr[11:2], 2'b00};
+    int index = (a - FR_REG_CNT_BASE) >> 2;
+    int extra = 0;
+    if (a == FR_REG_CNT_BASE + 4 * FR_CNT_A_SKIPPED) extra = skips_open(1);
+    if (a == FR_REG_CNT_BASE + 4 * FR_CNT_B_SKIPPED) extra = skips_open(2);
+    branches(list);
+    want = "";
+    foreach (list[i]) begin
+      string text;
+      bit ok = list[i].read_check(addr, c - READ_LAG, value, text);
+      if (!ok && extra != 0) begin
+        longint low, high;
+        list[i].port_read_range(index, c - READ_LAG, low, high);
+        ok   = value >= low && value <= high + extra;
+        text = $sformatf("%s, or up to %0d more skipped", text, extra);
+      end
+      if (i == 0) want = text;
+      if (ok) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic bit some_branch_done();
     frtb_model list[$];
     branches(list);
@@ -1540,19 +1604,24 @@ module mms_frtb;
   // Mismatches of one branch against the counters read, where a count
   // within the branch's slack is taken as what happened
   function automatic int branch_mismatches(frtb_model m, bit [31:0] ports[FR_CNT_NUM],
+                                           longint edges[FR_CNT_NUM],
                                            bit [31:0] words[FR_STREAMS][8], bit report);
     int count = 0;
-    for (int i = 0; i < FR_CNT_NUM; i++)
-    if (ports[i] < m.port_cnt[i] || ports[i] > m.port_cnt[i] + m.port_slack[i]) begin
-      count++;
-      if (report)
-        check(0, $sformatf(
-              "port counter %0d reads %0d, model %0d (slack %0d)",
-              i,
-              ports[i],
-              m.port_cnt[i],
-              m.port_slack[i]
-              ));
+    for (int i = 0; i < FR_CNT_NUM; i++) begin
+      longint low, high;
+      m.port_read_range(i, edges[i] - READ_LAG, low, high);
+      if (ports[i] < low || ports[i] > high) begin
+        count++;
+        if (report)
+          check(0, $sformatf(
+                "port counter %0d reads %0d at edge %0d, model %0d to %0d",
+                i,
+                ports[i],
+                edges[i],
+                low,
+                high
+                ));
+      end
     end
     for (int s = 0; s < FR_STREAMS; s++)
     for (int i = 0; i <= FR_RC_STATE; i++) begin
@@ -1577,32 +1646,33 @@ module mms_frtb;
 
   task automatic check_counters();
     bit [31:0] ports[FR_CNT_NUM];
+    longint edges[FR_CNT_NUM];
     bit [31:0] words[FR_STREAMS][8];
     frtb_model list[$];
     int best = 0;
     bit keep[$];
     all_expire(cycle);
-    for (int i = 0; i < FR_CNT_NUM; i++) reg_read(FR_REG_CNT_BASE + 12'(4 * i), ports[i]);
+    for (int i = 0; i < FR_CNT_NUM; i++) begin
+      reg_read(FR_REG_CNT_BASE + 12'(4 * i), ports[i]);
+      edges[i] = cycle;
+    end
     for (int s = 0; s < FR_STREAMS; s++)
       for (int i = 0; i <= FR_RC_STATE; i++) read_rcvy(s, i, words[s][i]);
 
     // the first branch that explains every count stays
     branches(list);
     foreach (list[i])
-      if (branch_mismatches(list[i], ports, words, 0) == 0) begin
+      if (branch_mismatches(list[i], ports, edges, words, 0) == 0) begin
         best = i;
         break;
       end
     foreach (list[i]) keep.push_back(i == best);
     keep_branches(keep);
-    check(branch_mismatches(model, ports, words, 1) == 0, "counters match the model");
+    check(branch_mismatches(model, ports, edges, words, 1) == 0, "counters match the model");
 
     // counts inside the slack become exact from here on
     for (int i = 0; i < FR_CNT_NUM; i++)
-      if (ports[i] >= model.port_cnt[i] && ports[i] <= model.port_cnt[i] + model.port_slack[i]) begin
-        model.port_cnt[i]   = ports[i];
-        model.port_slack[i] = 0;
-      end
+      model.resolve_port(i, edges[i] - READ_LAG, ports[i]);
     for (int s = 0; s < FR_STREAMS; s++)
       for (int i = 0; i < FR_RC_NUM; i++)
         if (words[s][i] >= model.rec[s].counters[i] &&
@@ -1673,6 +1743,7 @@ module mms_frtb;
   `include "mms_frtb_edges.svh"
   `include "mms_frtb_coverage.svh"
   `include "mms_frtb_review.svh"
+  `include "mms_frtb_counters.svh"
   `include "mms_frtb_tests.svh"
 
   initial begin

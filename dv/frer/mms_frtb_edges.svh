@@ -6,23 +6,20 @@ localparam int EDGES_GEN_BEATS = 2 * FR_GEN_ROWS;
 localparam int EDGES_READ_AHEAD = 12;
 localparam int EDGES_RELEASE_LATE = 4;
 
-// Write position of the send buffer: beats of kept frames since reset
-int edges_write_pos;
-
 // An s_gen frame of the given beats that no generation entry matches
 function automatic frtb_frame edges_gen_frame(int beats);
   int length = 4 * beats - rnd_range(0, 3);
   return new_frame({8'h06, 8'hED, 32'(frame_id)}, 0, 0, 0, 0, length);
 endfunction
 
-// One round of the full send buffer. The first frame has first_beats beats
-// and the frame after it starts on an odd beat, in the upper half of a row.
-// With m_a stopped the buffer fills to 1,024 beats. Where the egress has read
-// and released the whole first frame, the last beat written goes to the lower
-// half of the row that holds the second frame's first beat, and for one
-// length the egress has not read that beat yet. s_gen_tready is checked in
-// every cycle against the room that the release rules leave.
-task automatic edges_gen_round(int first_beats, output bit full_ok);
+// One round of the full send buffer. With m_a stopped, a first frame of
+// first_beats beats and then frames of 64 beats fill the buffer to 1,024
+// beats, and s_gen_tready is checked in every cycle against the room that the
+// release rules leave. Where the buffer places a frame in its rows is not
+// seen at the ports, so each length runs twice, alone and after a one-beat
+// frame, and in one of the two rounds the second frame starts on an odd
+// beat, wherever the writes began.
+task automatic edges_gen_round(int first_beats, bit filler, output bit full_ok);
   int beats[$];
   int prefix[$];
   longint out_last[$];
@@ -40,11 +37,9 @@ task automatic edges_gen_round(int first_beats, output bit full_ok);
   longint start;
   full_ok = 0;
 
-  // Filler, so that the second frame starts on an odd beat
-  if ((edges_write_pos + first_beats) % 2 == 0) begin
+  if (filler) begin
     send_gen(edges_gen_frame(1));
     wait_idle();
-    edges_write_pos = (edges_write_pos + 1) % EDGES_GEN_BEATS;
   end
 
   // m_a stopped, then more frames than the buffer holds
@@ -125,8 +120,8 @@ task automatic edges_gen_round(int first_beats, output bit full_ok);
               low_run
               ));
         $display(
-            "%0d edges: first frame of %0d beats, buffer full after %0d beats taken, %0d frames released before m_a moved",
-            cycle, first_beats, taken, early);
+            "%0d edges: first frame of %0d beats%s, buffer full after %0d beats taken, %0d frames released before m_a moved",
+            cycle, first_beats, filler ? " after a one-beat frame" : "", taken, early);
         holding = 0;
         u_sink_a.hold_low = 0;
       end
@@ -146,7 +141,6 @@ task automatic edges_gen_round(int first_beats, output bit full_ok);
         ));
   $display("%0d edges: s_gen_tready decided by the buffer rules in %0d cycles, %0d wrong", cycle,
            ready_checked, ready_errors);
-  foreach (beats[i]) edges_write_pos = (edges_write_pos + beats[i]) % EDGES_GEN_BEATS;
   full_ok = full_seen && failed == failed_before;
 endtask
 
@@ -156,13 +150,14 @@ task automatic edges_gen_full();
   reg_write(FR_REG_TICK_CYCLES, QUIET_TICK);
   reg_write(FR_REG_STALL_CYCLES, 0);
   set_ctrl(1, 1, 1, 2'b01);
-  edges_write_pos = 0;
-  for (int first_beats = 1; first_beats <= 16; first_beats++) begin
-    edges_gen_round(first_beats, round_ok);
-    if (round_ok) rounds_ok++;
-  end
-  figure("send buffer full with the oldest beat in an upper half", $sformatf(
-         "%0d of 16 first-frame lengths", rounds_ok), "16", rounds_ok == 16);
+  for (int first_beats = 1; first_beats <= 16; first_beats++)
+    for (int filler = 0; filler < 2; filler++) begin
+      edges_gen_round(first_beats, filler, round_ok);
+      if (round_ok) rounds_ok++;
+    end
+  figure(
+      "send buffer full, first frames of 1 to 16 beats, with and without a one-beat frame before",
+      $sformatf("%0d of 32 rounds", rounds_ok), "32", rounds_ok == 32);
 endtask
 
 // Frames under 14 octets have no key. Entry 15 is installed three times, so

@@ -135,26 +135,28 @@ function automatic void random_send(int streams);
   send_gen(f);
 endfunction
 
-// A counter read under traffic must lie between the model's value 20 cycles
-// before the access, which the block has had time to show, and its value
-// when the access completes
+// A counter read under traffic. Port counters, GEN_SEQ and GEN_SENT are
+// checked against the edge at which the read is sampled. A recovery counter
+// must lie between the model's value 20 cycles before the access, which the
+// block has had time to show, and its value when the access completes.
 task automatic read_under_traffic(int streams);
   bit [31:0] value;
   longint low, high, ignore;
-  int index;
-  // SKIPPED counts are known only once the frames behind a skip arrive
-  if (chance(50)) begin
-    do
-    index = rnd_range(0, FR_CNT_NUM - 1);
-    while (index == FR_CNT_A_SKIPPED || index == FR_CNT_B_SKIPPED);
-  end else index = FR_CNT_NUM + 8 * rnd_range(0, streams - 1) + rnd_range(0, FR_RC_RESETS);
-  counter_range(index, low, ignore);
-  wait_cycles(20);
-  if (index < FR_CNT_NUM) reg_read(FR_REG_CNT_BASE + 12'(4 * index), value);
-  else read_rcvy((index - FR_CNT_NUM) / 8, (index - FR_CNT_NUM) % 8, value);
-  counter_range(index, ignore, high);
-  check(value >= low && value <= high, $sformatf(
-        "counter %0d read under traffic is %0d, model %0d to %0d", index, value, low, high));
+  int pick = rnd_range(0, 99);
+  if (pick < 50) begin
+    bit [11:0] addr = FR_REG_CNT_BASE + 12'(4 * rnd_range(0, FR_CNT_NUM - 1));
+    if (pick < 10) addr = FR_REG_STREAM + 12'(16 * rnd_range(0, streams - 1) + 8 + 4 * (pick % 2));
+    wait_cycles(rnd_range(0, 20));
+    reg_check(addr);
+  end else begin
+    int index = FR_CNT_NUM + 8 * rnd_range(0, streams - 1) + rnd_range(0, FR_RC_RESETS);
+    counter_range(index, low, ignore);
+    wait_cycles(20);
+    read_rcvy((index - FR_CNT_NUM) / 8, (index - FR_CNT_NUM) % 8, value);
+    counter_range(index, ignore, high);
+    check(value >= low && value <= high, $sformatf(
+          "counter %0d read under traffic is %0d, model %0d to %0d", index, value, low, high));
+  end
 endtask
 
 // Path impairments; at most one copy of a frame is harmed, so that every
@@ -799,6 +801,9 @@ task automatic run_test(input string name);
 `endif
 `ifdef FRTB_REVIEW
       if (!found) run_review(name, found);
+`endif
+`ifdef FRTB_COUNTERS
+      if (!found) run_counters(name, found);
 `endif
     end
   endcase

@@ -33,6 +33,22 @@ package mms_frtb_model_pkg;
     longint close;
   endclass
 
+  // A port counter event that counts at an edge from lo to hi, and a maybe
+  // event that may not count at all
+  typedef struct {
+    int index;
+    longint lo;
+    longint hi;
+    bit maybe;
+  } frtb_count_event;
+
+  // A matched s_gen frame: GenSeqNum advances one edge after its commit and
+  // GEN_SENT counts two edges after it
+  typedef struct {
+    int stream;
+    longint commit;
+  } frtb_commit_event;
+
   // Per-stream recovery record and timer
   class frtb_record;
     bit take_any = 1;
@@ -105,6 +121,23 @@ package mms_frtb_model_pkg;
     bit [15:0] gen_seq[FR_STREAMS];
     int unsigned gen_sent[FR_STREAMS];
     int unsigned port_cnt[FR_CNT_NUM];
+
+    // Counts whose edge is still open. port_cnt, port_slack, gen_seq and
+    // gen_sent hold every event so far, and a read leaves out those not yet
+    // shown. A read completing at edge c shows the state after edge c - lag,
+    // where the testbench gives the lag.
+    frtb_count_event port_events[$];
+    frtb_commit_event gen_commits[$];
+    // A receive counter shows its event within count_late cycles of the
+    // close while no other frame event waits. Past that we let each waiting
+    // frame event push the bound back by apply_step cycles, and no more than
+    // waiting_max of them can wait, one for each descriptor but its own.
+    int count_late = 16;
+    int apply_late = 8;
+    int apply_step = 4;
+    int waiting_max = 2 * FR_DESC_DEPTH - 1;
+    longint rcv_apply_by = -1_000_000;
+    longint last_clear = -1_000_000;
 
     // Receive frames that a directed test knows the specification drops for
     // lack of room, by their timestamp
@@ -205,6 +238,10 @@ package mms_frtb_model_pkg;
       foreach (rcv_stage[i]) rcv_stage[i] = 0;
       foreach (gen_stage[i]) gen_stage[i] = 0;
       foreach (port_cnt[i]) port_cnt[i] = 0;
+      port_events.delete();
+      gen_commits.delete();
+      rcv_apply_by = -1_000_000;
+      last_clear   = -1_000_000;
       expect_rcv.delete();
       expect_a.delete();
       expect_b.delete();
@@ -248,6 +285,14 @@ package mms_frtb_model_pkg;
       m.gen_seq = gen_seq;
       m.gen_sent = gen_sent;
       m.port_cnt = port_cnt;
+      m.port_events = port_events;
+      m.gen_commits = gen_commits;
+      m.count_late = count_late;
+      m.apply_late = apply_late;
+      m.apply_step = apply_step;
+      m.waiting_max = waiting_max;
+      m.rcv_apply_by = rcv_apply_by;
+      m.last_clear = last_clear;
       m.no_room_ts = no_room_ts;
       m.room_model = room_model;
       m.held[0] = held[0];
@@ -280,6 +325,17 @@ package mms_frtb_model_pkg;
     // Everything by which two branches could still differ
     function automatic string signature();
       string text = $sformatf("%p %p %p %0d", port_cnt, port_slack, rc_slack, rcv_position);
+      foreach (port_events[i])
+      text = {
+        text,
+        $sformatf(
+            " c%0d:%0d-%0d%0d",
+            port_events[i].index,
+            port_events[i].lo,
+            port_events[i].hi,
+            port_events[i].maybe
+        )
+      };
       foreach (rec[s])
       text = {
         text,
@@ -303,6 +359,142 @@ package mms_frtb_model_pkg;
         )
       };
       return text;
+    endfunction
+
+    // Port counter events. A skip is known only later, so its window may
+    // hold the last clear or end before it.
+    function automatic void count_port(int index, longint lo, longint hi, bit maybe = 0);
+      frtb_count_event event_seen;
+      if (hi < last_clear) return;
+      if (lo < last_clear) maybe = 1;
+      if (maybe) port_slack[index]++;
+      else port_cnt[index]++;
+      settle_events(lo);
+      event_seen.index = index;
+      event_seen.lo = lo;
+      event_seen.hi = hi;
+      event_seen.maybe = maybe;
+      port_events.push_back(event_seen);
+    endfunction
+
+    // Last edge at which a port counter event of edge lo may show
+    function automatic longint count_hi(longint lo);
+      return lo + count_late > rcv_apply_by + apply_late ? lo + count_late :
+          rcv_apply_by + apply_late;
+    endfunction
+
+    // A kept receive frame closed at edge close joins the engine's queue
+    function automatic void frame_event_queued(longint close);
+      if (rcv_apply_by >= close && rcv_apply_by + apply_step > close + apply_late)
+        rcv_apply_by += apply_step;
+      else rcv_apply_by = close + apply_late;
+      if (rcv_apply_by > close + apply_late + waiting_max * apply_step)
+        rcv_apply_by = close + apply_late + waiting_max * apply_step;
+    endfunction
+
+    // Events that every later read shows need no tracking
+    function automatic void settle_events(longint now);
+      for (int i = port_events.size() - 1; i >= 0; i--)
+      if (port_events[i].hi < now - 2) port_events.delete(i);
+      while (gen_commits.size() != 0 && gen_commits[0].commit + 2 < now - 2)
+      void'(gen_commits.pop_front());
+    endfunction
+
+    // CMD.CNT_CLEAR at edge now. An event at the clear's edge or later
+    // counts after it, one before it is lost, and one whose window holds the
+    // clear may go either way.
+    function automatic void clear_counters(longint now);
+      last_clear = now;
+      settle_events(now);
+      foreach (port_cnt[i]) port_cnt[i] = 0;
+      foreach (port_slack[i]) port_slack[i] = 0;
+      for (int i = port_events.size() - 1; i >= 0; i--) begin
+        if (port_events[i].hi < now) begin
+          port_events.delete(i);
+          continue;
+        end
+        if (port_events[i].lo < now) port_events[i].maybe = 1;
+        if (port_events[i].maybe) port_slack[port_events[i].index]++;
+        else port_cnt[port_events[i].index]++;
+      end
+      foreach (gen_sent[s]) gen_sent[s] = 0;
+      foreach (gen_commits[i])
+      if (gen_commits[i].commit + 2 >= now) gen_sent[gen_commits[i].stream]++;
+    endfunction
+
+    // SKIPPED events of an egress whose discard mode ended at edge leave
+    // all show by edge leave + 34
+    function automatic void skips_close(int index, longint leave);
+      foreach (port_events[i])
+      if (port_events[i].index == index && port_events[i].hi > leave + 34)
+        port_events[i].hi = leave + 34;
+    endfunction
+
+    // Values a read of port counter index that shows edge shown may return
+    function automatic void port_read_range(int index, longint shown, output longint low,
+                                            output longint high);
+      low  = port_cnt[index];
+      high = longint'(port_cnt[index]) + port_slack[index];
+      foreach (port_events[i])
+      if (port_events[i].index == index) begin
+        if (!port_events[i].maybe && port_events[i].hi > shown) low--;
+        if (port_events[i].lo > shown) high--;
+      end
+      // a test that sets port_cnt itself may leave fewer counts than events
+      if (low < 0) low = 0;
+    endfunction
+
+    // Commits of stream s whose GenSeqNum step (shift 1) or GEN_SENT count
+    // (shift 2) falls after edge shown
+    function automatic int commits_after(int s, longint shown, int shift);
+      int count = 0;
+      foreach (gen_commits[i])
+      if (gen_commits[i].stream == s && gen_commits[i].commit + shift > shown) count++;
+      return count;
+    endfunction
+
+    // A read of addr that shows the state after edge shown against the
+    // model: 1 when value may be read, with what the model allows in want
+    function automatic bit read_check(bit [11:0] addr, longint shown, bit [31:0] value,
+                                      output string want);
+      bit [11:0] a = {addr[11:2], 2'b00};
+      bit [31:0] exact;
+      if (a >= FR_REG_CNT_BASE && a < FR_REG_CNT_BASE + 4 * FR_CNT_NUM) begin
+        longint low, high;
+        port_read_range((a - FR_REG_CNT_BASE) >> 2, shown, low, high);
+        want = low == high ? $sformatf("0x%08x", 32'(low)) : $sformatf("%0d to %0d", low, high);
+        return value >= low && value <= high;
+      end
+      if (a >= FR_REG_STREAM && a < FR_REG_RCVY_CNT && a[3:2] >= 2) begin
+        int s = (a - FR_REG_STREAM) >> 4;
+        int hidden = commits_after(s, shown, a[3:2] == 2 ? 1 : 2);
+        exact = a[3:2] == 2 ? 32'(16'(gen_seq[s] - hidden)) : gen_sent[s] - hidden;
+        want  = $sformatf("0x%08x", exact);
+        foreach (gen_commits[i])
+        if (gen_commits[i].stream == s)
+          want = {want, $sformatf(", commit at edge %0d", gen_commits[i].commit)};
+        return value == exact;
+      end
+      if (!read_value(addr, exact)) begin
+        want = "any value";
+        return 1;
+      end
+      want = $sformatf("0x%08x", exact);
+      return value == exact;
+    endfunction
+
+    // A port counter read that shows edge shown, with every event of it
+    // shown by then: the value read settles the maybe events
+    function automatic void resolve_port(int index, longint shown, bit [31:0] value);
+      longint low, high;
+      port_read_range(index, shown, low, high);
+      if (value < low || value > high) return;
+      foreach (port_events[i])
+      if (port_events[i].index == index && port_events[i].hi > shown) return;
+      for (int i = port_events.size() - 1; i >= 0; i--)
+      if (port_events[i].index == index) port_events.delete(i);
+      port_cnt[index]   = value;
+      port_slack[index] = 0;
     endfunction
 
     // Frames surely released by edge now leave the list
@@ -500,9 +692,9 @@ package mms_frtb_model_pkg;
       decision_delta = 0;
       if (r.take_any) begin
         decision = DEC_TAKE_ANY;
-        r.take_any  = 0;
+        r.take_any = 0;
         r.recov_seq = seq;
-        r.history   = 1;
+        r.history = 1;
         r.counters[FR_RC_PASSED]++;
         reload(s, now);
         return 1;
@@ -552,30 +744,32 @@ package mms_frtb_model_pkg;
       int p;
       bit [15:0] seq;
       string what;
+      longint close = f.last_edge;
 
-      port_cnt[base]++;
+      count_port(base, close, count_hi(close));
       if (!en) begin
         if (noting) cover_note(NOTE_RX_DROP, 0, port);
         return;
       end
       if (length > FR_MAX_LEN) begin
-        port_cnt[base+FR_CNT_A_OVERSIZE-FR_CNT_A_FRAMES]++;
+        count_port(base + FR_CNT_A_OVERSIZE - FR_CNT_A_FRAMES, close, count_hi(close));
         if (noting) cover_note(NOTE_RX_DROP, 1, port);
         return;
       end
       if (!f.status[FR_STATUS_GOOD]) begin
-        port_cnt[base+FR_CNT_A_BAD-FR_CNT_A_FRAMES]++;
+        count_port(base + FR_CNT_A_BAD - FR_CNT_A_FRAMES, close, count_hi(close));
         if (noting) cover_note(NOTE_RX_DROP, 2, port);
         return;
       end
       if (no_room_ts.exists(f.ts) || no_room) begin
-        port_cnt[base+FR_CNT_A_NO_ROOM-FR_CNT_A_FRAMES]++;
+        count_port(base + FR_CNT_A_NO_ROOM - FR_CNT_A_FRAMES, close, count_hi(close));
         if (noting) cover_note(NOTE_RX_DROP, 3, port);
         last_pass = 0;
         return;
       end
 
       events++;
+      frame_event_queued(close);
       vlan = frame_vlan(f.data);
       p = vlan ? FR_RTAG_POS_VLAN : FR_RTAG_POS;
       has_tag = length >= p + 2 && f.data[p] == 8'hF1 && f.data[p+1] == 8'hC1;
@@ -593,11 +787,11 @@ package mms_frtb_model_pkg;
       if (!matched) begin
         pass = 1;
         decision = DEC_UNMATCHED;
-        port_cnt[base+FR_CNT_A_UNMATCHED-FR_CNT_A_FRAMES]++;
+        count_port(base + FR_CNT_A_UNMATCHED - FR_CNT_A_FRAMES, close, count_hi(close));
       end else if (enc_err) begin
         pass = 0;
         decision = DEC_ENC_ERR;
-        port_cnt[base+FR_CNT_A_ENC_ERR-FR_CNT_A_FRAMES]++;
+        count_port(base + FR_CNT_A_ENC_ERR - FR_CNT_A_FRAMES, close, count_hi(close));
       end else if (!has_tag) begin
         pass = take_no_seq[stream];
         decision = pass ? DEC_TAGLESS_PASS : DEC_TAGLESS;
@@ -729,23 +923,25 @@ package mms_frtb_model_pkg;
     // kept copy is released; only the kept branch holds buffer space.
     function automatic void rx_frame_either(int port, frtb_frame f, bit en, bit looked_up, bit hit,
                                             int stream, bit [1:0] epoch, bit kept);
-      int unsigned port_before[FR_CNT_NUM];
-      int unsigned rc_before  [ FR_RC_NUM];
+      int unsigned rc_before[FR_RC_NUM];
+      int first_new;
       if (looked_up && hit) expire_until(stream, f.last_edge);
-      port_before = port_cnt;
-      rc_before   = rec[stream].counters;
+      settle_events(f.last_edge);
+      first_new = port_events.size();
+      rc_before = rec[stream].counters;
       rx_frame(port, f, en, looked_up, hit, stream, epoch);
-      for (int i = 0; i < FR_CNT_NUM; i++)
-      if (port_cnt[i] != port_before[i] && i != (port ? FR_CNT_B_FRAMES : FR_CNT_A_FRAMES)) begin
-        port_slack[i] += port_cnt[i] - port_before[i];
-        port_cnt[i] = port_before[i];
+      for (int i = first_new; i < port_events.size(); i++)
+      if (port_events[i].index != (port ? FR_CNT_B_FRAMES : FR_CNT_A_FRAMES)) begin
+        port_cnt[port_events[i].index]--;
+        port_slack[port_events[i].index]++;
+        port_events[i].maybe = 1;
       end
       for (int i = 0; i < FR_RC_NUM; i++)
       if (rec[stream].counters[i] != rc_before[i]) begin
         rc_slack[stream][i] += rec[stream].counters[i] - rc_before[i];
         rec[stream].counters[i] = rc_before[i];
       end
-      port_slack[port?FR_CNT_B_NO_ROOM : FR_CNT_A_NO_ROOM]++;
+      count_port(port ? FR_CNT_B_NO_ROOM : FR_CNT_A_NO_ROOM, f.last_edge, count_hi(f.last_edge), 1);
       if (!kept) void'(held[port].pop_back());
     endfunction
 
@@ -763,14 +959,15 @@ package mms_frtb_model_pkg;
       bit [1:0] ports;
       bit [15:0] seq;
       bit vlan;
-      port_cnt[FR_CNT_GEN_FRAMES]++;
+      longint close = f.last_edge;
+      count_port(FR_CNT_GEN_FRAMES, close, count_hi(close));
       last_gen_committed = 0;
       if (!en) begin
         if (noting) cover_note(NOTE_GEN_DROP, 0);
         return;
       end
       if (abort) begin
-        port_cnt[FR_CNT_GEN_ABORT]++;
+        count_port(FR_CNT_GEN_ABORT, close, count_hi(close));
         if (noting) cover_note(NOTE_GEN_DROP, 1);
         return;
       end
@@ -778,7 +975,7 @@ package mms_frtb_model_pkg;
       if (looked_up && hit) gen_last_commit[stream] = f.last_edge;
       if (keep_error || len_field == 0 || len_field != length || len_field > FR_MAX_LEN ||
           (matched && len_field > FR_GEN_TAGGED_MAX)) begin
-        port_cnt[FR_CNT_GEN_LEN_ERR]++;
+        count_port(FR_CNT_GEN_LEN_ERR, close, count_hi(close));
         // the first length rule that holds, in the specification's order
         if (noting)
           cover_note(NOTE_GEN_DROP,
@@ -788,12 +985,17 @@ package mms_frtb_model_pkg;
         return;
       end
       if (matched) begin
+        frtb_commit_event commit;
         seq = gen_seq[stream];
         gen_seq[stream]++;
         gen_sent[stream]++;
+        commit.stream = stream;
+        commit.commit = close + 2;
+        settle_events(close);
+        gen_commits.push_back(commit);
         ports = mask;
       end else begin
-        port_cnt[FR_CNT_GEN_UNMATCHED]++;
+        count_port(FR_CNT_GEN_UNMATCHED, close, count_hi(close));
         ports = default_ports;
         unmatched_edge = f.last_edge;
         unmatched_frame = f;
@@ -887,12 +1089,7 @@ package mms_frtb_model_pkg;
           strip_write(data[FR_CTRL_STRIP]);
           default_ports = data[FR_CTRL_DEFAULT_LSB+:2];
         end
-        FR_REG_CMD:
-        if (data[FR_CMD_CNT_CLEAR]) begin
-          foreach (port_cnt[i]) port_cnt[i] = 0;
-          foreach (port_slack[i]) port_slack[i] = 0;
-          foreach (gen_sent[s]) gen_sent[s] = 0;
-        end
+        FR_REG_CMD: if (data[FR_CMD_CNT_CLEAR]) clear_counters(now);
         FR_REG_TICK_CYCLES: retime(now, data[FR_TICK_CYCLES_W-1:0]);
         FR_REG_STALL_CYCLES: stall_cycles = data[FR_STALL_W-1:0];
         FR_REG_STREAM_CMD: begin
@@ -959,6 +1156,8 @@ package mms_frtb_model_pkg;
         gen_epoch[s]++;
         gen_seq[s]  = 0;
         gen_sent[s] = 0;
+        for (int i = gen_commits.size() - 1; i >= 0; i--)
+        if (gen_commits[i].stream == s) gen_commits.delete(i);
       end
     endfunction
 
