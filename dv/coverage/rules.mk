@@ -36,13 +36,13 @@ $(COV_DPI): $(wildcard dv/tb/dpi/*.c) sw/include/mms_rx_regs.h
 	@mkdir -p $(COV_DIR)
 	gcc -O2 -fPIC -shared -I$(COV_VLTSTD) -Isw/include -o $@ $(wildcard dv/tb/dpi/*.c) -lz
 
-# $(call cov_build,FOLDER,TOP,FILELIST,SLOW_MODULE[,MORE_ARGUMENTS]): verilate, then compile
-# in parallel, with SLOW_MODULE's own code at -O0
+# $(call cov_build,FOLDER,TOP,FILELIST,SLOW_MODULE[,MORE_ARGUMENTS[,COMPILE_SETTINGS]]): verilate,
+# then compile in parallel, with SLOW_MODULE's own code at -O0
 define cov_build
 	rm -rf $(1)
 	$(COV_VERILATE) --top-module $(2) -f $(3) $(5) --Mdir $(1) -o $(2)
 	$(MAKE) --no-print-directory -C $(1) -j$(COV_JOBS) -f $(CURDIR)/dv/coverage/build.mk \
-	  VM_PREFIX=V$(2) COV_SLOW_MODULE=$(4) > $(1).log 2>&1 || { tail -n 30 $(1).log; exit 1; }
+	  VM_PREFIX=V$(2) COV_SLOW_MODULE=$(4) $(6) > $(1).log 2>&1 || { tail -n 30 $(1).log; exit 1; }
 endef
 
 $(COV_TOP): $(COV_DPI) $(COV_SOURCES) $(COV_TOP_SOURCES)
@@ -68,19 +68,18 @@ $(COV_TXLB): $(COV_DPI) $(COV_SOURCES) $(COV_TX_SOURCES) $(COV_TXLB_SOURCES)
 # like the receive bench's. Its cover points bind themselves into mms_frtb.
 COV_FR_VERILATE := --unroll-count 4 --unroll-stmts 16 $(COV_FR_COVER)
 COV_FR_RULES := dv/frer/rules.mk dv/frer/directed.mk dv/frer/registers.mk dv/frer/edges.mk \
-  dv/frer/review.mk dv/frer/coverage.mk
-# Two frer targets are left out. In Verilator random-stall-2 draws other random
-# stimulus than in the simulator, because the bench's processes share one random
-# source and run in another order at an edge. That stimulus opens more no-room
-# outcomes than the model follows (256), so the run ends as an open outcome that
-# says nothing about the design. gen-wrap, 65,556 host frames, is by far the
-# longest run (about 350 CPU seconds) and reached no point or bin that the other
-# runs miss when the data were merged without it.
-COV_FR_SKIP := test-frer-random-stall-2 test-frer-gen-wrap
-COV_FR_FIRST := test-frer-random-discard-1 test-frer-random-discard-2
+  dv/frer/counters.mk dv/frer/review.mk dv/frer/coverage.mk
+# gen-wrap, 65,556 host frames, is left out. It is by far the longest run (about
+# 350 CPU seconds) and reached no point or bin that the other runs miss when the
+# data were merged without it. The runs of a minute or more start first.
+COV_FR_SKIP := test-frer-gen-wrap
+COV_FR_FIRST := $(addprefix test-frer-,random-1 random-2 random-3 random-4 random-discard-1 \
+  random-discard-2 random-stall-1 random-stall-2 random-stall-3 random-stall-4 latency gen-short \
+  review-gen-install-limit recovery-reset recovery-reset-odd long-frames gen-full pop-reads)
 
+# Only the file that holds the test coroutine is built at -O0
 $(COV_FRTB): $(COV_DPI) $(COV_SOURCES) $(COV_FR_SOURCES)
-	$(call cov_build,$(COV_DIR)/frtb,mms_frtb,dv/frer/top.f,mms_frtb,$(COV_FR_VERILATE))
+	$(call cov_build,$(COV_DIR)/frtb,mms_frtb,dv/frer/top.f,mms_frtb,$(COV_FR_VERILATE),COV_SLOW_SIZE=4M)
 
 # Each block's RTL points go by the hierarchy of their instance, because the
 # blocks share the library units and the CRC include, or by their file where

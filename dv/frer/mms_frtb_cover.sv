@@ -57,7 +57,24 @@ module mms_frtb_cover (
     x_decision_port: cross cp_decision, cp_port;
   endgroup
 
-  // One coverpoint per history length class, so that empty classes can be left out
+  // A coverpoint of every delta class, for histories long enough to hold them all
+  `define FRTB_DELTA_POINT(NAME, CLASS) \
+    NAME: coverpoint delta_kind iff (hist_class == CLASS) { \
+      bins neg_min = {D_NEG_MIN}; \
+      bins neg_far = {D_NEG_FAR}; \
+      bins neg_edge = {D_NEG_EDGE}; \
+      bins neg_in = {D_NEG_IN}; \
+      bins zero = {D_ZERO}; \
+      bins one = {D_ONE}; \
+      bins pos_in = {D_POS_IN}; \
+      bins pos_edge = {D_POS_EDGE}; \
+      bins pos_h = {D_POS_H}; \
+      bins pos_far = {D_POS_FAR}; \
+    }
+
+  // One coverpoint per history length class, so that empty classes can be left out.
+  // The classes are not instances of one covergroup with the class as an argument,
+  // because the coverage build merges the bins of all instances of a covergroup.
   covergroup cg_frer_delta;
     h2: coverpoint delta_kind iff (hist_class == 0) {
       bins neg_min = {D_NEG_MIN};
@@ -70,31 +87,11 @@ module mms_frtb_cover (
       ignore_bins neg_in = {D_NEG_IN};  // with H = 2 the window behind holds delta -1 alone, its edge
       ignore_bins pos_in = {D_POS_IN, D_POS_EDGE};  // with H = 2 the window ahead holds delta 1 alone
     }
-    h3_to_31: coverpoint delta_kind iff (hist_class == 1) {
-      bins neg_min = {D_NEG_MIN};
-      bins neg_far = {D_NEG_FAR};
-      bins neg_edge = {D_NEG_EDGE};
-      bins neg_in = {D_NEG_IN};
-      bins zero = {D_ZERO};
-      bins one = {D_ONE};
-      bins pos_in = {D_POS_IN};
-      bins pos_edge = {D_POS_EDGE};
-      bins pos_h = {D_POS_H};
-      bins pos_far = {D_POS_FAR};
-    }
-    h32: coverpoint delta_kind iff (hist_class == 2) {
-      bins neg_min = {D_NEG_MIN};
-      bins neg_far = {D_NEG_FAR};
-      bins neg_edge = {D_NEG_EDGE};
-      bins neg_in = {D_NEG_IN};
-      bins zero = {D_ZERO};
-      bins one = {D_ONE};
-      bins pos_in = {D_POS_IN};
-      bins pos_edge = {D_POS_EDGE};
-      bins pos_h = {D_POS_H};
-      bins pos_far = {D_POS_FAR};
-    }
+    `FRTB_DELTA_POINT(h3_to_31, 1)
+    `FRTB_DELTA_POINT(h32, 2)
   endgroup
+
+  `undef FRTB_DELTA_POINT
 
   // Receive and send drops
   covergroup cg_frer_rx_drop;
