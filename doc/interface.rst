@@ -2975,8 +2975,8 @@ ignored, ``prdata`` is 0 outside a read, and reserved bits read 0 and ignore
 writes. A write takes effect at the edge that completes it, and a write that
 gets ``pslverr`` changes nothing. A read returns the registers as they stand
 after the edge that ends its setup phase, so a read without wait states that
-completes at edge c shows the state after edge c - 1. Accesses complete without wait states
-(``pready`` high) except reads of the recovery counter window and accepted
+completes at edge c shows the state after edge c - 1. Accesses complete
+without wait states (``pready`` high) except reads of the recovery counter window and accepted
 writes of ``STREAM_CMD``, which wait for the engine (see Engine order and
 access bound). ``pready`` is low during those waits and high otherwise while
 the block is out of reset.

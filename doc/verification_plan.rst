@@ -679,27 +679,27 @@ Replication and elimination block
 
 The replication and elimination figures come from the top-level testbench
 ``mms_frtb``. Every target of ``dv/frer/rules.mk``, ``directed.mk``,
-``registers.mk``, ``edges.mk``, ``review.mk`` and ``coverage.mk`` runs once
-but two, 81 runs in all. In Verilator ``test-frer-random-stall-2`` draws other random
-stimulus than in the simulator, because the bench's processes share one random
-source and Verilator runs them in another order within an edge. The stimulus it
-draws there opens more no-room outcomes than the model follows (256), so the run
-ends as an open outcome and says nothing about the design. The other three
-``random-stall`` targets pass in Verilator. ``test-frer-gen-wrap`` passes, but
-its 65,556 host frames take about 350 CPU seconds, three times the next run,
-and the runs merged without it reach exactly the same lines, branches and bins.
+``registers.mk``, ``edges.mk``, ``counters.mk``, ``review.mk`` and
+``coverage.mk`` runs once but one. ``test-frer-gen-wrap`` passes, but its
+65,556 host frames take about 350 CPU seconds, three times the next run, and
+the runs merged without it reach exactly the same lines, branches and bins.
 The loopback and system benches do not run, because the top-level bench alone
 reaches every line and all but one branch, and their build would add several
 minutes.
 
+Every source and sink of the bench draws from a generator of its own, seeded
+from the seed and its instance name, because processes that draw at the same
+edge run in another order in Verilator than in the simulator. The runs
+therefore draw the same stimulus in both, apart from
+``test-frer-pipeline-wait`` and ``test-frer-release-wrap``, whose tests fork
+two processes that draw at the same edge.
+
 The bench builds in Verilator with loops kept rolled (``--unroll-count 4
---unroll-stmts 16``) and with the testbench module's own code at -O0, like the
-receive bench, because Verilator inlines every test into one C++ function. The
-register-file model of the PDK's macro is not RTL and is not measured. On the
-8-core machine, nearly idle, the frer build took 629 s, most of it in the one
--O0 file of the testbench module, and the 81 runs took 234 s with 8 jobs
-(1,574 CPU seconds, the longest 117, ``test-frer-random-discard-2``, which
-starts first). The frer part of ``make coverage`` thus takes about 14 minutes.
+--unroll-stmts 16``). The file that holds the test process is built at -O0,
+like the receive bench's, because Verilator inlines every test into one C++
+function, and the smaller files, which hold the monitors that run at every
+edge, at -Os. The register-file model of the PDK's macro is not RTL and is not
+measured. The runs of a minute or more start first.
 
 The covergroups are in ``dv/frer/mms_frtb_cover.sv``, which binds itself into
 mms_frtb and is compiled only into the coverage build. Nothing in them reads
@@ -1110,12 +1110,22 @@ beat and any closing beat have been taken, and is left in the next cycle with
 tready high. Frames committed while it is open must be skipped, and frames
 committed between its close and its end may be sent or skipped.
 
+Counters are checked at the edge a read shows, the edge before the one that
+completes it. GenSeqNum steps one edge after a commit and ``GEN_SENT`` counts
+two edges after it. A port counter event is kept with the edges in which it
+may count, from the close (or the last beat on ``m_a`` or ``m_b``, or the
+commit of a skipped frame) to 16 cycles later, plus 4 for each frame event
+that may wait ahead of it. A ``CNT_CLEAR`` drops the events that ended before
+its edge and keeps those from its edge on, and an event whose window holds the
+clear may read either way. A read of a counter must fall between the counts
+that have surely happened and those that may have.
+
 Tests
 -----
 
 The targets are ``test-frer-*`` in ``dv/frer/rules.mk``,
 ``dv/frer/directed.mk``, ``dv/frer/registers.mk``, ``dv/frer/edges.mk``,
-``dv/frer/review.mk`` and ``dv/frer/coverage.mk``. Every test also ends with
+``dv/frer/counters.mk``, ``dv/frer/review.mk`` and ``dv/frer/coverage.mk``. Every test also ends with
 the full counter read and the check that no expected frame is left.
 
 .. list-table::
@@ -1246,8 +1256,14 @@ the full counter read and the check that no expected frame is left.
      - two copies of one number closing 0 to 4 edges apart, alone and behind frames of other streams, so that their events issue in consecutive cycles
      - the first copy passes and the second is a duplicate, with ``PASSED`` and ``DISCARDED`` equal to the pairs
    * - ``test-frer-gen-full``
-     - with ``m_a`` stopped and discard mode off, a first host frame of each length from 1 to 16 beats and then 64-beat frames until the send buffer is full, with a filler frame first where needed so that the second frame starts in the upper half of a row
+     - with ``m_a`` stopped and discard mode off, a first host frame of each length from 1 to 16 beats, each alone and after a one-beat frame, then 64-beat frames until the send buffer is full
      - ``s_gen_tready`` in every cycle against the room the release rules allow, exactly 1,024 beats held once tready stays low, and every frame on ``m_a`` after the restart
+   * - ``test-frer-counter-clear-1``, ``-2``, ``-discard``
+     - ``CNT_CLEAR`` at random edges under traffic, most within 16 cycles of a close or a last beat, with reads aimed at the port counters, ``GEN_SEQ`` and ``GEN_SENT`` around them; ``-discard`` adds discard mode and its skips
+     - every read against the counts the model allows at the edge it shows
+   * - ``test-frer-gen-read-edges``
+     - one matched host frame at a time, closing at edge e, with a read of ``GEN_SEQ`` or ``GEN_SENT`` completing at each edge from e to e + 8
+     - the first read that shows the step of ``GEN_SEQ`` completes at e + 4 and the first that shows the count of ``GEN_SENT`` at e + 5
    * - ``test-frer-gen-descriptors``
      - with ``m_a`` stopped for less than ``STALL_CYCLES``, 40 one-beat host frames back to back, so that the 32 descriptors run out while frames still wait to commit
      - ``s_gen_tready`` in every cycle against the descriptors and beats the release rules allow, tready low while the descriptors are in use, and all 40 frames on ``m_a`` in order after the restart
@@ -1430,7 +1446,6 @@ Not checked
   about one cycle per frame, because both egresses share the gen buffer's read
   port. No target measures it. The throughput tests send every frame to both
   egresses.
-* ``test-frer-random-stall-2`` is not a coverage run (see Coverage).
 
 Known failures
 --------------

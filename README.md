@@ -362,15 +362,15 @@ Frame replication and elimination block:
 - The m_rcv latency bound holds only when no command, counter read or timer
   expiry of the frame's own stream is applied near its close. Each one can add
   up to 3 cycles, as the specification states.
-- The testbench's check of `s_gen_tready` allows a send egress to read 8 beats
-  ahead, where the specification allows 12, and `test-frer-gen-full` takes the
-  send buffer's write position as beat 0 after reset, which the specification
-  does not state.
-- The testbench takes over three minutes to build in Verilator.
-  `test-frer-random-stall-2` is left out of the coverage runs, because in
-  Verilator it draws other stimulus and opens more no-room outcomes than the
-  model's limit of 256.
-- The model counts `GEN_SENT` at the frame's last beat rather than four edges
-  later, and does not leave the port counters open to a counter clear within
-  16 cycles of a frame's close. The tests clear counters only with no traffic
-  near them, so neither case is checked.
+- The testbench takes about 11 CPU minutes to build in Verilator, most of it in
+  the one file of the test process, which is built at -O0. The stall tests
+  run close to the model's limit of 256 open no-room outcomes, and
+  `test-frer-pipeline-wait` and `test-frer-release-wrap` still draw other
+  stimulus in Verilator than in the simulator, because each forks two
+  processes that draw at the same edge. Both pass in both.
+- The specification gives a port counter 16 cycles from the frame's close
+  only when no other frame event waits, and no release time for a send frame
+  with an empty egress mask. The testbench allows a port counter event 4 more
+  cycles for each frame event that may wait ahead of it, up to 63, and takes
+  such a send frame as released 4 cycles after its commit. Both are the
+  testbench's own bounds.
