@@ -876,6 +876,16 @@ limits, disable, time jumps); registers and reset. ``test-tx-mt1`` to
 include an abandon in the W1 step of a continuation, and the abort tests frames
 of 57 to 59 octets (see Coverage).
 
+``test-tx-link-<case>-<rate>`` (``dv/tx/link.mk``) take ``link_up`` low at each
+point of a frame and of a preempted frame's fragments, at 10, 5, 2.5 and 1 Gb/s:
+at its start, in the preamble and SMD, in data, in the mCRC, between fragments
+while the continuation waits, in the continuation's header and data, in the
+FCS, in express data, in a hold window and in the IPG. ``link-verify`` breaks a
+verify and a respond mPacket, and ``link-flap`` flaps the link at random under
+random traffic. Each is checked against the model cycle by cycle, the counters
+are read before and after and their change checked, and verification must
+restart once the link is back.
+
 Time steps
 ----------
 
@@ -1022,6 +1032,9 @@ and arrive on the far express client. The tests check exactly this.
    * - ``link-10g``, ``link-1g``
      - ``link_up`` of port A's transmitter low two or three times for 30 to 1,500 steps, most often inside a preemptable mPacket.
      - ``STATUS`` reads initial with ``LINK_UP`` and ``P_ACTIVE`` clear while the link is down, then verifying and succeeded again. At least one frame is abandoned. Abandoned frames are never good, and every other frame is good and in order. Bad closes, rejects and error ends at the far receiver number at most ``PRE_ABANDONED``, and ``VERIFY`` and ``RESPOND`` count one more per loss.
+   * - ``link-both-10g``, ``-5g``, ``-2g5``, ``-1g``
+     - ``link_up`` low on port A alone, on port B alone, and on both overlapping with either rising first, in mid-traffic.
+     - As for ``link``, on both ports. ``RESPOND`` counts exactly the verify pulses each transmitter sees with its own link up, and ``VERIFY`` lies between one after reset plus one per loss and that plus one per verify left unanswered by a port whose link was down.
    * - ``ready-10g``, ``ready-5g``
      - Random ``tready`` at the four receive clients, in phases of 5 to 100% and stalls of 40 to 1,200 steps.
      - Truncated frames equal ``EXP_TRUNC`` and ``PRE_TRUNC``, and frames missing at a client are explained by ``EXP_DROP`` and ``PRE_DROP``. Every frame still closes good in the counters. At least one frame is truncated and one dropped.

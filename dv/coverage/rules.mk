@@ -100,6 +100,7 @@ coverage: coverage-build
 	@status=0; \
 	python3 $(COV_SCRIPT) run --out $(COV_DIR) --suite tb_test:dv/tb/rules.mk:$(COV_TOP) \
 	  --suite txtb_test:dv/tx/rules.mk:$(COV_TXTB) --suite txgate_test:dv/tx/gate.mk:$(COV_TXTB) \
+	  --suite txlink_test:dv/tx/link.mk:$(COV_TXTB) \
 	  --suite txlb_test:dv/tx/loopback/rules.mk:$(COV_TXLB) \
 	  $(foreach rules,$(COV_FR_RULES),--suite frtb_test:$(rules):$(COV_FRTB):test-frer-) \
 	  --skip "$(COV_FR_SKIP)" --first "$(COV_FR_FIRST)" \

@@ -428,8 +428,8 @@ module mms_txtb;
         continue;
       end
       reg_read(R_CNT_BASE + 12'(4 * i), value);
-      check(value >= model.counters[i] && value <= model.counters[i] + model.counter_slack[i],
-            $sformatf("counter %s reads %0d, model %0d", which.name(), value, model.counters[i]));
+      check(value == model.counters[i], $sformatf(
+            "counter %s reads %0d, model %0d", which.name(), value, model.counters[i]));
     end
   endtask
 

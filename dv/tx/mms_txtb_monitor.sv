@@ -42,7 +42,7 @@ module mms_txtb_monitor (
   bit frame_x_loose;
   octets_t frame_data;
   int frame_fragments;
-  longint frame_last_decision;
+  longint fragment_w0_decision;
 
   function automatic void fail(string what);
     model.fail({"line: ", what});
@@ -102,7 +102,7 @@ module mms_txtb_monitor (
   // Frame and frag count sequences at the header
   function automatic void check_counts();
     if (packet.kind == K_S) begin
-      if (frame_open && !model.link_down_between(frame_last_decision, packet.w0_decision()))
+      if (frame_open && !model.link_down_between(fragment_w0_decision, packet.w0_decision()))
         fail($sformatf(
              "SMD-S%0d while frame %0d waits for its continuation", packet.frame_no, frame_x));
       if (frame_open) model.frame_closed(frame_data, END_CUT, frame_fragments);
@@ -244,7 +244,9 @@ module mms_txtb_monitor (
       end
       foreach (packet.data[i]) frame_data.push_back(packet.data[i]);
       frame_fragments++;
-      frame_last_decision = packet.last_decision();
+      // a loss in the mCRC or terminate step abandons the frame too, so the
+      // window for an abandon opens at the fragment's W0
+      fragment_w0_decision = packet.w0_decision();
       if (packet.end_kind != END_MCRC) begin
         if (frame_open || packet.kind == K_NONE)
           model.frame_closed(frame_data, packet.end_kind, frame_fragments);

@@ -995,7 +995,10 @@ task automatic abandon_case(int first_length, int second_length, int express_ste
 
   check(first.w0_cycle == offer, $sformatf(
         "%s: first frame chosen in cycle %0d, planned %0d", what, first.w0_cycle, offer));
-  check(first.started && first.abandoned, $sformatf("%s: first frame abandoned", what));
+  // past the last data word of an unbroken frame the frame ends normally
+  if (express_step < 0 && fall > (first.padded_length() + 3) / 4 + 1)
+    check(first.started && !first.abandoned, $sformatf("%s: first frame ends normally", what));
+  else check(first.started && first.abandoned, $sformatf("%s: first frame abandoned", what));
   // data word j is chosen in cycle offer + 1 + j
   sent = (fall < 2) ? 0 : 4 * (fall - 2);
   if (sent > first.padded_length()) sent = first.padded_length();
@@ -1643,7 +1646,10 @@ task automatic test_verify_failed_off();
   send_random(PRE, 3, 100, 600);
 endtask
 
+`include "mms_txtb_link_tests.svh"
+
 task automatic run_test(input string name);
+  bit known;
   case (name)
     "smoke": test_smoke();
     "random": test_random();
@@ -1683,6 +1689,9 @@ task automatic run_test(input string name);
     "verify_succeeded_link": test_verify_link(1);
     "verify_failed_link": test_verify_link(0);
     "verify_failed_off": test_verify_failed_off();
-    default: run_gate_test(name);
+    default: begin
+      run_link_test(name, known);
+      if (!known) run_gate_test(name);
+    end
   endcase
 endtask

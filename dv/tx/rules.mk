@@ -90,3 +90,6 @@ txtb-verilator: $(TXTB_DPI) $(TXTB_SOURCES)
 	  --top-module mms_txtb -f $(TXTB_FILELIST) $(TXTB_VERILATOR_FLAGS) \
 	  -LDFLAGS "$(CURDIR)/$(TXTB_DPI) -Wl,-rpath,$(CURDIR)/$(TXTB_BUILD) -lz" \
 	  --Mdir $(TXTB_VERILATOR_DIR) -o mms_txtb
+
+# Link-loss tests at every rate
+include dv/tx/link.mk

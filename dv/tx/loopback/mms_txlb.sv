@@ -40,9 +40,11 @@ module mms_txlb;
   longint unsigned ptp_start;
   string run_name = "tx-loopback";
 
-  // Disturbances: a gate schedule on both transmitters, link losses on A to B, random tready
+  // Disturbances: a gate schedule on both transmitters, link losses on A or on both ports,
+  // random tready
   bit gate_run;
   int link_losses;
+  bit link_both;
   bit ready_run;
 
   mms_txlb_port u_port_a (
@@ -445,52 +447,108 @@ module mms_txlb;
     tx_write(port_b, TX_REG_GATE_CTRL, 32'h0000_FF00);
   endtask
 
-  // Link loss on port A's transmitter, timed into preemptable mPackets more often than not
-  int link_episodes;
+  // Link loss on one transmitter, timed into its preemptable mPackets when aimed
+  int link_episodes[2];
 
-  task automatic link_loss(int number);
+  task automatic set_link(bit port_b, bit value);
+    if (port_b) link_up_b = value;
+    else link_up_a = value;
+  endtask
+
+  function automatic bit in_preemptable(bit port_b);
+    return port_b ? u_port_b.u_line.in_preemptable() : u_port_a.u_line.in_preemptable();
+  endfunction
+
+  function automatic int express_sent(bit port_b);
+    return port_b ? u_port_b.u_exp_source.frames_sent : u_port_a.u_exp_source.frames_sent;
+  endfunction
+
+  task automatic link_loss(bit port_b, bit aim, int down_cycles);
     bit [31:0] status;
-    int target = (number + 1) * frames_per_class / (link_losses + 1);
     bit seen_verifying = 0;
     bit only_verifying = 1;
     longint unsigned rise_edge;
-    while (u_port_a.u_exp_source.frames_sent < target) @(posedge clk);
-    if (chance(70)) begin
+    string name = port_name(port_b);
+    if (aim) begin
       int waited = 0;
-      while (!u_port_a.u_line.in_preemptable() && waited < 4000 * period) begin
+      bit busy = 0;
+      while (!busy && waited < 4000 * period) begin
+        busy = in_preemptable(port_b);
         @(posedge clk);
         waited++;
       end
       repeat (rnd_range(0, 12) * period) @(posedge clk);
     end
-    @(negedge clk) link_up_a = 1'b0;
-    $display("port A: link_up low at edge %0d", edge_no);
-    repeat (4) @(posedge clk);
-    tx_read(0, TX_REG_STATUS, status);
-    check(
-        !status[TX_STATUS_LINK_UP] && status[2:0] == 3'(VSTAT_INITIAL)
-          && !status[TX_STATUS_P_ACTIVE],
-        $sformatf(
-        "port A: STATUS 0x%08x while the link is down, LINK_UP and P_ACTIVE clear and initial",
-        status
-        ));
-    repeat (rnd_range(30, 1500) * period) @(posedge clk);
-    @(negedge clk) link_up_a = 1'b1;
+    @(negedge clk) set_link(port_b, 1'b0);
+    $display("port %s: link_up low at edge %0d", name, edge_no);
+    fork
+      begin
+        repeat (4) @(posedge clk);
+        tx_read(port_b, TX_REG_STATUS, status);
+        check(
+            !status[TX_STATUS_LINK_UP] && status[2:0] == 3'(VSTAT_INITIAL)
+              && !status[TX_STATUS_P_ACTIVE],
+            $sformatf(
+            "port %s: STATUS 0x%08x while the link is down, LINK_UP and P_ACTIVE clear and initial",
+            name,
+            status
+            ));
+      end
+      repeat (down_cycles) @(posedge clk);
+    join
+    @(negedge clk) set_link(port_b, 1'b1);
     rise_edge = edge_no;
     repeat (3) @(posedge clk);
 
     // Verifying, then succeeded again
     do begin
-      tx_read(0, TX_REG_STATUS, status);
+      tx_read(port_b, TX_REG_STATUS, status);
       if (status[2:0] == 3'(VSTAT_VERIFYING)) seen_verifying = 1;
       else if (status[2:0] != 3'(VSTAT_SUCCEEDED)) only_verifying = 0;
     end while (status[2:0] != 3'(VSTAT_SUCCEEDED) && edge_no - rise_edge < 64'(200_000 * period));
-    $display("port A: link_up high at edge %0d, succeeded at edge %0d", rise_edge, edge_no);
-    check(seen_verifying && only_verifying, "port A: verifying after the link came back");
+    $display("port %s: link_up high at edge %0d, succeeded at edge %0d", name, rise_edge, edge_no);
+    check(seen_verifying && only_verifying, $sformatf(
+          "port %s: verifying after the link came back", name));
     check(
         status[2:0] == 3'(VSTAT_SUCCEEDED) && status[TX_STATUS_P_ACTIVE] && status[TX_STATUS_LINK_UP],
-        $sformatf("port A: succeeded again, STATUS 0x%08x", status));
-    link_episodes++;
+        $sformatf("port %s: succeeded again, STATUS 0x%08x", name, status));
+    link_episodes[port_b]++;
+  endtask
+
+  // Losses on port A only, spread over the run, most of them aimed
+  task automatic link_losses_one();
+    for (int i = 0; i < link_losses; i++) begin
+      while (express_sent(0) < (i + 1) * frames_per_class / (link_losses + 1)) @(posedge clk);
+      link_loss(0, chance(70), rnd_range(30, 1500) * period);
+    end
+  endtask
+
+  // Losses on both ports in turn: A alone, B alone, then both at once, with the
+  // second fall inside the first loss and either port rising first
+  int overlaps;
+
+  task automatic link_losses_both();
+    for (int i = 0; i < link_losses; i++) begin
+      int pattern = i % 3;
+      bit first_b = (pattern == 1) || (pattern == 2 && chance(50));
+      int first_down = rnd_range(100, 1500) * period;
+      int offset = rnd_range(1, first_down / period - 20) * period;
+      int second_down = first_down - offset + rnd_range(-8, 8) * period;
+      if (chance(50)) second_down = rnd_range(10, 1500) * period;
+      while (express_sent(0) < (i + 1) * frames_per_class / (link_losses + 1)) @(posedge clk);
+      if (pattern < 2) link_loss(first_b, 1, first_down);
+      else begin
+        fork
+          link_loss(first_b, 1, first_down);
+          begin
+            while ((first_b ? link_up_b : link_up_a) !== 1'b0) @(posedge clk);
+            repeat (offset) @(posedge clk);
+            link_loss(!first_b, 0, (second_down > 0) ? second_down : period);
+          end
+        join
+        overlaps++;
+      end
+    end
   endtask
 
   // Random tready at the four receive clients
@@ -544,8 +602,11 @@ module mms_txlb;
     string name = from_b ? "B to A" : "A to B";
     int exp_sent = sent_exp.size();
     int pre_sent = sent_pre.size();
-    int near_losses = from_b ? 0 : link_episodes;
-    int far_losses = from_b ? link_episodes : 0;
+    int near_losses = link_episodes[from_b];
+    int far_losses = link_episodes[!from_b];
+    int near_pulses = from_b ? u_port_b.verify_pulses : u_port_a.verify_pulses;
+    int near_ignored = from_b ? u_port_b.verify_pulses_link_down : u_port_a.verify_pulses_link_down;
+    int far_ignored = from_b ? u_port_a.verify_pulses_link_down : u_port_b.verify_pulses_link_down;
     bit lossy = near_losses > 0;
     int abandoned;
     int pre_express_drops;
@@ -687,10 +748,36 @@ module mms_txlb;
     check(tx_count[TX_CNT_PRE_PREEMPTED] > 0, $sformatf("%s: no frame was preempted", name));
     check(tx_count[TX_CNT_FRAG] + abandoned >= tx_count[TX_CNT_PRE_PREEMPTED], $sformatf(
           "%s: FRAG below PRE_PREEMPTED", name));
-    check(tx_count[TX_CNT_VERIFY] == 1 + near_losses, $sformatf(
-          "%s: VERIFY %0d, %0d expected", name, tx_count[TX_CNT_VERIFY], 1 + near_losses));
-    check(tx_count[TX_CNT_RESPOND] == 1 + far_losses, $sformatf(
-          "%s: RESPOND %0d, %0d expected", name, tx_count[TX_CNT_RESPOND], 1 + far_losses));
+    // One verify after reset and after every loss, and one more for each verify
+    // that reached the far transmitter while its own link was down
+    check(
+        tx_count[TX_CNT_VERIFY] >= 1 + near_losses
+          && tx_count[TX_CNT_VERIFY] <= 1 + near_losses + far_ignored,
+        $sformatf(
+        "%s: VERIFY %0d, %0d to %0d expected",
+        name,
+        tx_count[TX_CNT_VERIFY],
+        1 + near_losses,
+        1 + near_losses + far_ignored
+        ));
+    check(tx_count[TX_CNT_RESPOND] == near_pulses - near_ignored, $sformatf(
+          "%s: RESPOND %0d for %0d verify pulses, %0d of them with link_up low",
+          name,
+          tx_count[TX_CNT_RESPOND],
+          near_pulses,
+          near_ignored
+          ));
+    if (near_ignored == 0 && far_ignored == 0)
+      check(
+          tx_count[TX_CNT_VERIFY] == 1 + near_losses && tx_count[TX_CNT_RESPOND] == 1 + far_losses,
+          $sformatf(
+          "%s: VERIFY %0d and RESPOND %0d after %0d near and %0d far losses",
+          name,
+          tx_count[TX_CNT_VERIFY],
+          tx_count[TX_CNT_RESPOND],
+          near_losses,
+          far_losses
+          ));
     for (int i = TX_CNT_EXP_UNDERRUN; i <= TX_CNT_COMMIT_REFUSED; i++)
       check(tx_count[i] == 0, $sformatf("%s: transmit counter %0d is %0d", name, i, tx_count[i]));
     check(tx_count[TX_CNT_TIME_JUMPS] == 0, $sformatf("%s: TIME_JUMPS", name));
@@ -698,6 +785,12 @@ module mms_txlb;
           "%s: %0d mPackets with an unknown header", name, other_headers));
     check(error_ends <= abandoned, $sformatf(
           "%s: %0d error ends on the line, %0d abandoned", name, error_ends, abandoned));
+    check(abandoned <= near_losses, $sformatf(
+          "%s: PRE_ABANDONED %0d after %0d link losses, one frame at most each",
+          name,
+          abandoned,
+          near_losses
+          ));
     check(lossy ? abandoned > 0 : abandoned == 0, $sformatf(
           "%s: PRE_ABANDONED %0d after %0d link losses", name, abandoned, near_losses));
     check(tx_count[TX_CNT_HOLD] == hold_rises, $sformatf(
@@ -831,6 +924,7 @@ module mms_txlb;
     void'($value$plusargs("add_frag=%d", add_frag));
     gate_run  = $test$plusargs("gate");
     ready_run = $test$plusargs("ready");
+    link_both = $test$plusargs("link_both");
     rng_seed(seed);
     phase_ab = rnd_range(0, period - 1);
     phase_ba = rnd_range(0, period - 1);
@@ -858,6 +952,14 @@ module mms_txlb;
       wait_succeeded(1);
     join
 
+    // A verify that arrives while the far link is down goes unanswered, so with
+    // losses on both ports the wait is cut to a few thousand words and the limit raised
+    if (link_both)
+      for (int port = 0; port < 2; port++) begin
+        tx_write(port, TX_REG_VERIFY_TIME, 3000 * period);
+        tx_write(port, TX_REG_VERIFY_LIMIT, 50);
+      end
+
     if (add_frag != 0)
       fork
         tx_write(0, TX_REG_CTRL, 32'h3 | add_frag << TX_CTRL_ADD_FRAG_LSB);
@@ -880,7 +982,8 @@ module mms_txlb;
       wait_received();
       if (gate_run) gate_recommit(0);
       if (gate_run) gate_recommit(1);
-      for (int i = 0; i < link_losses; i++) link_loss(i);
+      if (link_both) link_losses_both();
+      else link_losses_one();
     join
     ready_stop = 1;
     if (gate_run)
@@ -900,9 +1003,19 @@ module mms_txlb;
     join
     if (gate_run)
       check(lists_committed[0] == 2 && lists_committed[1] == 2, "two lists on each port");
-    if (link_losses > 0)
-      check(link_episodes == link_losses, $sformatf(
-            "%0d of %0d link losses", link_episodes, link_losses));
+    if (link_losses > 0 && !link_both)
+      check(link_episodes[0] == link_losses && link_episodes[1] == 0, $sformatf(
+            "%0d of %0d link losses", link_episodes[0], link_losses));
+    if (link_both)
+      check(
+          link_episodes[0] == (link_losses + 2) / 3 + link_losses / 3 &&
+            link_episodes[1] == (link_losses + 1) / 3 + link_losses / 3 && overlaps == link_losses / 3,
+          $sformatf(
+          "link losses %0d on A and %0d on B, %0d of them overlapping",
+          link_episodes[0],
+          link_episodes[1],
+          overlaps
+          ));
     if (gate_run) check(breaks_seen > 0, "hold broke a preemptable frame");
     if (ready_run)
       check(losses_seen > 0 && drops_seen > 0, $sformatf(

@@ -188,12 +188,19 @@ module mms_txlb_port (
       .gate_states(gate_states)
   );
 
-  // Verify and respond pulses, counted for the report
+  // Verify and respond pulses. A verify pulse sampled while link_up is low
+  // requests no respond, so the far transmitter verifies again after its wait.
+  // Pulses in reset are left out, because a receiver started from random values
+  // can show one before its reset takes effect.
   int verify_pulses;
   int respond_pulses;
+  int verify_pulses_link_down;
   always @(posedge clk) begin
-    if (vr_verify_rcvd === 1'b1) verify_pulses++;
-    if (vr_respond_rcvd === 1'b1) respond_pulses++;
+    if (rst_n === 1'b1) begin
+      if (vr_verify_rcvd === 1'b1) verify_pulses++;
+      if (vr_verify_rcvd === 1'b1 && link_up !== 1'b1) verify_pulses_link_down++;
+      if (vr_respond_rcvd === 1'b1) respond_pulses++;
+    end
   end
 
 endmodule

@@ -24,3 +24,9 @@ $(eval $(call txlb_test,ready-10g,731,+period=1 +frames=150 +ready))
 $(eval $(call txlb_test,ready-5g,732,+period=2 +frames=80 +ready))
 $(eval $(call txlb_test,all-10g,741,+period=1 +frames=150 +gate +link_losses=3 +ready))
 $(eval $(call txlb_test,all-2g5,742,+period=4 +frames=80 +gate +link_losses=2 +ready))
+
+# Link losses on both ports, alone and overlapping, with either port rising first
+$(eval $(call txlb_test,link-both-10g,751,+period=1 +frames=150 +link_losses=7 +link_both))
+$(eval $(call txlb_test,link-both-5g,752,+period=2 +frames=100 +link_losses=6 +link_both))
+$(eval $(call txlb_test,link-both-2g5,753,+period=4 +frames=70 +link_losses=6 +link_both))
+$(eval $(call txlb_test,link-both-1g,754,+period=10 +frames=40 +link_losses=4 +link_both))

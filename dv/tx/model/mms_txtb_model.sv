@@ -86,7 +86,6 @@ package mms_txtb_model_pkg;
     end_e reassembled_end_q[$];
     start_entry_t start_log[$];
     longint counters[C_NUM];
-    int counter_slack[C_NUM];
 
     // Verify and respond process
     int vstat = VSTAT_INITIAL;
@@ -331,8 +330,12 @@ package mms_txtb_model_pkg;
       events.push_back(e);
     endfunction
 
+    // Every mPacket as the monitor finished it, for directed checks of the line
+    txtb_mpacket line_log[$];
+
     function void line_done(txtb_mpacket p);
       line_event_t e;
+      line_log.push_back(p);
       e.cycle  = p.last_decision();
       e.kind   = 1;
       e.packet = p;
@@ -426,7 +429,6 @@ package mms_txtb_model_pkg;
       while (reassembled_q.size() != 0 && reassembled_q[0].frame_no < epoch)
       void'(reassembled_q.pop_front());
       foreach (counters[k]) counters[k] = 0;
-      foreach (counter_slack[k]) counter_slack[k] = 0;
       vstat = VSTAT_INITIAL;
       verify_req = 0;
       verify_count = 0;
@@ -923,9 +925,9 @@ package mms_txtb_model_pkg;
           count(f.cls == EXP ? C_EXP_ABORT : C_PRE_ABORT);
           note_cover(COVER_FRAME_END, f.cls, END_ABORT, f.len_field);
         end
-        // a final fragment whose last data word went out before link_up fell may or
-        // may not count as abandoned, which the specification leaves open
-        if (f.abandoned && f.cls == PRE && !f.whole_e) counter_slack[C_PRE_ABANDONED]++;
+        // link_up low after the last data word of the final fragment: the frame
+        // ends normally and is not abandoned
+        f.abandoned = 0;
         finish_frame(f, "");
       end else if (p.end_kind == END_ERROR) begin
         int beat = f.sent_octets / 4;

@@ -321,11 +321,19 @@ Transmit block:
   steps.
 - A gate disable in the same cycle as a switch installs the pending list, and
   its copy-back runs, before the list stops.
-- The link-loss abandon tests run at 10 Gb/s only, apart from a continuation
-  abandoned in its W1 step at 2.5 Gb/s, and the loopback's link losses are on
-  one direction only. The loopback matches frames by content, so identical
-  short padded frames are interchangeable, and its hold check cannot see
-  preemptable frames sent as SMD-E, which the specification exempts.
+- The loopback matches frames by content, so identical short padded frames
+  are interchangeable, and its hold check cannot see preemptable frames sent
+  as SMD-E, which the specification exempts. With link losses on both ports, a
+  verify that reaches a transmitter whose own link is down goes unanswered and
+  is sent again after `VERIFY_TIME`, so `VERIFY` is checked within a range
+  (one after reset and one per loss, plus at most one per such verify), while
+  `RESPOND` is checked exactly against the verify pulses seen with `link_up`
+  high.
+- The directed link-loss tests (`test-tx-link-*`) plan every loss in a frame
+  started on a quiet line and broken only by 64-octet express frames or by
+  hold at the first breakable word. Losses next to other break points, and in
+  frames broken three or more times, are reached only by the random
+  `test-tx-link-flap-*` runs, which are checked against the model.
 - The merge proofs run on copies with 4-entry buffers and the 60-octet figures
   scaled to 12. The gate events are a bounded check of 30 cycles.
 
