@@ -635,7 +635,7 @@ can be reached.
      - measured (``make coverage``)
    * - RTL lines
      - 90%
-     - 573 of 575 (99.7%)
+     - 573 of 573 (100%)
    * - RTL branches
      - 90%
      - 372 of 372 (100%)

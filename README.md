@@ -209,8 +209,10 @@ Changes from release 1.0:
   client sources and the models, instead of inside the RTL.
 - The merge's fragment sizes, octet order and once, and express delay are
   proved without a bound.
-- The loopback runs with gate schedules, link loss and random tready at the far
-  receivers, and every RTL branch is reached by a test.
+- The loopback runs with gate schedules, link loss on either port or both and
+  random tready at the far receivers, link loss is tested at each point of a
+  frame and its fragments at 10, 5, 2.5 and 1 Gb/s, and every RTL line and
+  branch is reached by a test.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -221,7 +223,7 @@ Changes from release 1.0:
 | gate events | gate_states changes exactly 3 cycles after ptp_time reaches the event time | 3 (min equals max) over lists, commits, cut entries and restarts | `make test` (`test-tx-gate-*`) |
 | restart after a time jump | entry 0 again by the first sample at or past the jump's time + 2,000 ns + cycle time, plus 3 cycles | 1 s step forward over a 250 us list: 50,396 ns after the jump (bound 252,000 ns); 1 s step back: 77,972 cycles (bound 78,753); restart time passed before it was known: cycle j + 96 (bound j + 99), with a commit pending j + 187 (bound j + 190) | `make test-tx-gate-jump-forward-far`, `test-tx-gate-jump-back`, `test-tx-gate-jump-late` |
 | two ports back to back, each an mms_tx and an mms_rx | every frame good and in order at the far receiver, verification succeeded both ways | all frames good, in order and once at 10, 2.5 and 1 Gb/s; with gate schedules no preemptable octet later than HOLD_ADVANCE (20 of 35 steps at 10 Gb/s, 42 of 67 at 2.5 Gb/s); after link losses only abandoned frames missing or bad and verification succeeded again; with random tready every truncation and drop counted | `make test` (`test-tx-loopback-*`) |
-| line and branch coverage of the RTL | 90% | 573 of 575 lines, 372 of 372 branches (the two lines not reached defer a commit accepted while a restart time is still being computed) | `make coverage` |
+| line and branch coverage of the RTL | 90% | 573 of 573 lines, 372 of 372 branches | `make coverage` |
 | test plan cover points, sampled at the ports | every reachable bin | 134 of 134 (120 covergroup bins and 14 checker cover properties) | `make coverage` |
 | mutants | every row killed or proved equivalent, at most two waived | 30 of 30 killed (rows 10 and 27 left with their lines and rows 31 and 32 were drawn in their place) | `make mutants` |
 | formal proofs on mms_merge with its buffers and on mms_gcl | all pass | 11 of 11 jobs: merge word order and buffer order by abc pdr, fragment sizes, octet order and once, and express delay by k-induction at depth 3, all without a bound, on copies with the 60-octet figures scaled to 12; the jump detection without a bound; gate events (30 cycles) and a jump firing no passed event (22 cycles) as bounded checks; three covers reached | `make formal` |
