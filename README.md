@@ -310,9 +310,9 @@ Transmit block:
   minimum interval come late, still in order.
 - The time jump proof is a bounded check of 22 cycles, shorter than a restart.
   Restart and switch times after a jump are checked in simulation only.
-  gcl_events and gcl_reach take 300 to 400 s of the formal job limit of 420 s
-  when the machine runs other work, and more than the limit at a load of
-  about 40 on 8 cores.
+  gcl_events and gcl_reach took 144 s and 259 s of the formal job limit of
+  420 s in `make formal` on an otherwise idle machine, and 790 s and 1,083 s
+  (past the limit) at a load of about 40 on 8 cores.
 - A commit's switch time is known only when the start-time unit has computed
   it, up to 91 cycles after the commit (about 188 after a jump, for a commit
   accepted while the restart time is computed). Small forward steps of
