@@ -181,10 +181,11 @@ task automatic counters_clear_test();
 endtask
 
 // GEN_SEQ and GEN_SENT read at every edge around a lone matched s_gen frame.
-// GenSeqNum steps at the commit, edge e + 2, and GEN_SENT counts at edge
-// e + 4, where edge e takes the last beat. Whatever edge a read shows, the
-// first read that shows the count then completes two edges after the first
-// read that shows the step. Each read is also checked by the model.
+// GenSeqNum steps at edge e + 3, one edge after the commit, and GEN_SENT
+// counts at edge e + 4, where edge e takes the last beat. A read shows the
+// state after the edge before the one that completes it, so the first reads
+// that show the step and the count complete at e + 4 and e + 5. Each read is
+// also checked by the model.
 task automatic counters_gen_read_edges();
   int first_seq = -1;
   int first_sent = -1;
@@ -214,8 +215,6 @@ task automatic counters_gen_read_edges();
   $display(
       "%s: the first read that shows the step of GEN_SEQ completes at edge e + %0d, of GEN_SENT at e + %0d",
       run_name, first_seq, first_sent);
-  // GenSeqNum steps at e + 3 and GEN_SENT counts at e + 4, and a read
-  // shows the state after the edge before the one that completes it
   check(first_seq == 4 && first_sent == 5, $sformatf(
         "first reads showing GEN_SEQ's step and GEN_SENT's count complete at e + %0d and e + %0d, expected e + 4 and e + 5",
         first_seq, first_sent));

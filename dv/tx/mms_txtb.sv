@@ -183,8 +183,13 @@ module mms_txtb;
   // The gate tests declare the time override read below
   `include "mms_txtb_gate_tests.svh"
 
-  // Rate pacing: one step every period cycles, with a random phase
-  always @(posedge clk) xgmii_tx_dv <= ((cycle + 1 + phase) % period) == 0;
+  // Rate pacing: one step every period cycles, with a random phase. Cycle c
+  // is a step when the strobe is sampled high at edge c.
+  function automatic bit is_step(longint c);
+    return ((c + phase) % period) == 0;
+  endfunction
+
+  always @(posedge clk) xgmii_tx_dv <= is_step(cycle + 1);
 
   // PTP time: 3 or 4 ns a cycle, 3.2 ns on average
   longint unsigned ptp_total_ns;
@@ -494,7 +499,7 @@ module mms_txtb;
     u_monitor.model = model;
     u_monitor.trace = trace;
     phase = rnd_range(0, period - 1);
-    xgmii_tx_dv = ((phase % period) == 0);
+    xgmii_tx_dv = is_step(0);
 
     // ptp_time starts some microseconds before a second boundary
     ptp_total_ns = 64'(rnd_range(1, 2_000_000)) * 64'd1_000_000_000 + 64'd1_000_000_000 -

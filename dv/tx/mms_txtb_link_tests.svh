@@ -37,11 +37,6 @@ function automatic string rate_name();
   endcase
 endfunction
 
-// Cycle c is a step when the strobe is sampled high at edge c
-function automatic bit is_step(longint c);
-  return ((c + phase) % period) == 0;
-endfunction
-
 function automatic longint step_at_or_after(longint c);
   while (!is_step(c)) c++;
   return c;

@@ -42,6 +42,15 @@ package mms_frtb_model_pkg;
     bit maybe;
   } frtb_count_event;
 
+  // A receive counter shows its event within COUNT_LATE cycles of the close
+  // while no other frame event waits. Past that we let each waiting frame
+  // event push the bound back by APPLY_STEP cycles, and no more than
+  // WAITING_MAX of them can wait, one for each descriptor but its own.
+  localparam int COUNT_LATE = 16;
+  localparam int APPLY_LATE = 8;
+  localparam int APPLY_STEP = 4;
+  localparam int WAITING_MAX = 2 * FR_DESC_DEPTH - 1;
+
   // A matched s_gen frame: GenSeqNum advances one edge after its commit and
   // GEN_SENT counts two edges after it
   typedef struct {
@@ -128,14 +137,6 @@ package mms_frtb_model_pkg;
     // where the testbench gives the lag.
     frtb_count_event port_events[$];
     frtb_commit_event gen_commits[$];
-    // A receive counter shows its event within count_late cycles of the
-    // close while no other frame event waits. Past that we let each waiting
-    // frame event push the bound back by apply_step cycles, and no more than
-    // waiting_max of them can wait, one for each descriptor but its own.
-    int count_late = 16;
-    int apply_late = 8;
-    int apply_step = 4;
-    int waiting_max = 2 * FR_DESC_DEPTH - 1;
     longint rcv_apply_by = -1_000_000;
     longint last_clear = -1_000_000;
 
@@ -287,10 +288,6 @@ package mms_frtb_model_pkg;
       m.port_cnt = port_cnt;
       m.port_events = port_events;
       m.gen_commits = gen_commits;
-      m.count_late = count_late;
-      m.apply_late = apply_late;
-      m.apply_step = apply_step;
-      m.waiting_max = waiting_max;
       m.rcv_apply_by = rcv_apply_by;
       m.last_clear = last_clear;
       m.no_room_ts = no_room_ts;
@@ -379,17 +376,17 @@ package mms_frtb_model_pkg;
 
     // Last edge at which a port counter event of edge lo may show
     function automatic longint count_hi(longint lo);
-      return lo + count_late > rcv_apply_by + apply_late ? lo + count_late :
-          rcv_apply_by + apply_late;
+      return lo + COUNT_LATE > rcv_apply_by + APPLY_LATE ? lo + COUNT_LATE :
+          rcv_apply_by + APPLY_LATE;
     endfunction
 
     // A kept receive frame closed at edge close joins the engine's queue
     function automatic void frame_event_queued(longint close);
-      if (rcv_apply_by >= close && rcv_apply_by + apply_step > close + apply_late)
-        rcv_apply_by += apply_step;
-      else rcv_apply_by = close + apply_late;
-      if (rcv_apply_by > close + apply_late + waiting_max * apply_step)
-        rcv_apply_by = close + apply_late + waiting_max * apply_step;
+      if (rcv_apply_by >= close && rcv_apply_by + APPLY_STEP > close + APPLY_LATE)
+        rcv_apply_by += APPLY_STEP;
+      else rcv_apply_by = close + APPLY_LATE;
+      if (rcv_apply_by > close + APPLY_LATE + WAITING_MAX * APPLY_STEP)
+        rcv_apply_by = close + APPLY_LATE + WAITING_MAX * APPLY_STEP;
     endfunction
 
     // Events that every later read shows need no tracking
