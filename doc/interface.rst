@@ -131,7 +131,8 @@ ignored. A start in lane 1, 2 or 3 outside an mPacket is an alignment error
 (``ALIGN_ERR`` counts each such word). The line is then ignored, start
 characters in lane 0 included, up to and including the next word after it that
 holds an idle or a terminate character in any lane. A start outside lane 0 in
-that word counts again and keeps the line ignored.
+that word counts again and keeps the line ignored. Inside the ignored run,
+every word with a start in lane 1, 2 or 3 counts in ``ALIGN_ERR`` too.
 
 Out of reset the line is outside any mPacket, so whatever the line carries
 (a PHY's random initial state included) is ignored until a start in lane 0.
@@ -930,8 +931,10 @@ beat is the abort bit. ``tuser`` is ignored on every other beat, and
 A beat is taken at an edge that samples ``tvalid`` and ``tready`` high. Each
 class has a buffer of 32 beats. ``s_exp_tready`` (``s_pre_tready``) comes from
 a register and is high in cycle n + 1 exactly when fewer than 32 beats are
-stored in its buffer after edge n. Beats that the block drops (see Length errors
-and Underrun) are taken but not stored.
+stored in its buffer after edge n. A beat is stored from the edge that takes it
+up to the edge that ends the decision step that uses it, or the step that
+flushes it. Beats that the block drops (see Length errors and Underrun) are
+taken but not stored.
 
 Once a frame has started on the line the block needs one beat per line word, so
 a client should deliver a frame's beats without pauses once it has offered it.
@@ -1281,7 +1284,8 @@ started with SMD-S and has not ended is *abandoned*:
 otherwise. No continuation starts in a step in which ``link_up`` is low, since
 the frame is abandoned instead. ``link_up`` does not affect express frames and
 SMD-E frames, which keep being sent while the link is down, nor a verify or
-respond mPacket already being sent.
+respond mPacket already being sent. A new preemptable frame does not start in
+the step that flushes an abandoned frame, nor in the cycle after it.
 
 Hold and release
 ----------------
@@ -1371,8 +1375,9 @@ n (a ``vr_respond_rcvd`` pulse, a change of ``link_up``, an expiry, or a
 register write that completes at edge n) changes the verify status, p_active and
 the verify request so that decisions in cycles up to n use the old state and
 decisions from cycle n + 3 on the new one, and an APB read completing at
-edge n + 3 or later returns the new state. Tests keep their checks outside that
-window. Note that a new preemptable frame also needs ``link_up`` high in its own
+edge n + 3 or later returns the new state. A ``vr_respond_rcvd`` pulse sampled
+at edge n + 1 or n + 2 after another cause at edge n may meet the status before
+or after that cause. Tests keep their checks outside that window. Note that a new preemptable frame also needs ``link_up`` high in its own
 decision step for SMD-S.
 
 Latencies and bounds
@@ -1656,7 +1661,9 @@ back or forward of at most 1,000 ns is *small*. After a small step back, the
 next event waits until ``ptp_time`` reaches it again. After a small step
 forward, the events passed take effect one after another in time order, at
 least one every 20 cycles, until the engine has caught up, and the list runs
-on time from then on.
+on time from then on. An event whose cycle t comes less than 20 cycles after
+the previous event took effect may also come at that pace, up to 20 cycles
+after it. Later events appear at t + 3.
 
 A step of more than 1,000 ns in either direction is a *time jump*. Let j be the
 cycle of the jump (its sample is the first one that lies more than 1,000 ns
@@ -2641,7 +2648,7 @@ after reset). Let b be edge r + 1 after a reset (see Reset), or edge w + 1
 after a ``TICK_CYCLES`` write that completes at edge w. Ticks fall at edges
 b + k x ``TICK_CYCLES`` for k = 1, 2, and so on, with the value written, until
 the next write. A write restarts the count, so the tick that the old value
-would have given does not come.
+would have given does not come. A tick that falls at edge w itself still comes.
 
 Each stream has a counter RemainingTicks and an armed bit. A pass that reloads
 the timer (the rows that say so above) sets RemainingTicks to R + 1 and arms
@@ -2676,7 +2683,8 @@ Stream commands and counter reads
   history, counts ``RESETS`` + 1 and disarms the timer, and RecovSeqNum is
   kept.
 * CLEAR sets the stream's seven recovery counters to 0 and leaves its state
-  alone.
+  alone. A CLEAR writes the record, so it also clears history bits at or above
+  H.
 
 The APB write completes (``pready`` high) once the command is applied, so
 every frame that closes after the completing edge sees its result. A read of a
@@ -2816,7 +2824,11 @@ ahead of it can add up to 3 cycles, and with the egress idle and no other frame
 event waiting the first beat is valid no later than cycle k + 96 in any case.
 With ``m_rcv_tready`` high, a passed frame closed at least 12 cycles before the
 previous frame's last beat leaves ``m_rcv`` follows that frame with no idle
-cycle, whichever ports the two come from.
+cycle, whichever ports the two come from. This holds while each frame event is
+applied within 8 cycles of its close. When frame events arrive faster than the
+engine applies them (one-beat frames on both ports, or frames of one stream
+that close less than three cycles apart), or while commands, reads or expiries
+take engine cycles, ``m_rcv`` can idle between frames.
 
 Send side
 =========

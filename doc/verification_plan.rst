@@ -326,8 +326,7 @@ The model takes these readings where the interface specification leaves room.
   taken as reached at that start, so its expiry falls within the margin after
   the start word.
 * A line error and an alignment error are judged by the ``RX_EN`` value in the
-  register when the word is taken. A start outside lane 0 in an ignored word
-  other than the one that ends the skip is not counted in ``ALIGN_ERR``.
+  register when the word is taken.
 * Runt on a released frame is checked on the data octets appended, and a
   frame that is released with no data octet is counted but not delivered.
 

@@ -673,18 +673,13 @@ package mms_model_pkg;
       if (!(in_mpacket && frozen) && wait_count < (1 << 30)) wait_count++;
       line_error = line_error_word(rxd, rxc);
 
-      // The word with a misaligned start never ends its own skip, and a start outside lane 0
-      // in the word that ends a skip starts the next one.
+      // The word with a misaligned start never ends its own skip, every misaligned start
+      // inside a skip counts, and one in the word that ends a skip starts the next one.
       if (!in_mpacket) begin
         first = 4;
         if (align_ignore) begin
-          if (ends_skip(rxd, rxc)) begin
-            align_ignore = 0;
-            if (cfg.ctrl[0] && misaligned_start(rxd, rxc)) begin
-              count(C_ALIGN_ERR);
-              align_ignore = 1;
-            end
-          end
+          if (cfg.ctrl[0] && misaligned_start(rxd, rxc)) count(C_ALIGN_ERR);
+          if (ends_skip(rxd, rxc)) align_ignore = cfg.ctrl[0] && misaligned_start(rxd, rxc);
         end else if (ctrl[0] && lane[0] == XC_START) begin
           open_mpacket(ptp);
           if (in_mpacket) first = 1;

@@ -295,9 +295,6 @@ Transmit block:
   at the start of the fragment on the line. A preemptable frame sent as SMD-E
   (preemption not active) is never broken and can hold the line for up to
   16,383 octets.
-- After a flush of the preemptable buffer (a frame abandoned on link loss), a
-  new preemptable frame starts one step later than the priority order alone
-  would allow.
 - A time jump costs up to one cycle time plus 2,000 ns of schedule: the gates
   stand at `ADMIN_GATE_STATES` with hold low until the next list cycle start
   past the new time plus 2,000 ns, up to about 1 s with the longest cycle time
