@@ -1282,6 +1282,12 @@ the full counter read and the check that no expected frame is left.
    * - ``test-frer-short-unmatched``
      - frames of 1 to 13 octets on both ports with and without a matching DA prefix, some with bad status or with 0xF1 or 0x81 at octet 12, then 14- and 15-octet untagged frames of a stream, two of them with 0x8100 at octets 12 and 13
      - the short frames pass unmatched and touch no record, counts worked out in the test, and the 14- and 15-octet frames discarded as tagless
+   * - ``test-frer-hist-lowered``, ``-clear``
+     - numbers q to q + 19 of one stream with ``HIST_LEN`` 32, a copy of q + 9 after ``HIST_LEN`` 4 and 32 with no write between, then ``HIST_LEN`` 4, a duplicate of q + 19 (``-clear``: a CLEAR command), ``HIST_LEN`` 32 and copies of q + 9, q + 9 and q + 17
+     - the first q + 9 discarded, the q + 9 after the record write passed once, the second q + 9 and q + 17 discarded, with ``PASSED``, ``DISCARDED`` and the state word read after each step
+   * - ``test-frer-stall-write-larger``, ``-zero``
+     - ``m_a`` stalls in a frame with ``STALL_CYCLES`` 40, and a write of 400 (``-zero``: 0) completes one edge before, at, or one edge after the edge at which the stall count reaches 40
+     - the planned edges hit, no discard mode for the write one edge before, discard mode for the write one edge after (kept while the stall goes on for 0), either at the write's own edge, and the frame whole or cut with the closing beat, with ``SENT`` and ``SKIPPED``, to match
    * - ``test-frer-registers``
      - every register's reset value and access rule, table staging, installs and read-back with epochs, traffic with counter reads and stream commands, ``CNT_CLEAR`` at and near counter events, an install at the commit of a frame of the old stream, and ``STATUS`` in discard mode
      - each value against a shadow of the register map written from the specification, every refused write with ``pslverr`` and nothing changed, and the longest waiting access phase against the access bound
@@ -1353,9 +1359,9 @@ both blocks of the loopback and system benches.
    * - ``mms_frer_id_checker``
      - 13
      - each lookup result against the table of the cycle before, results held, one install at a time, the epoch advance, installed entries and their keeping
-   * - ``mms_frer_rcvy_checker`` (engine and issue)
-     - 25
-     - one issue per cycle, the interlock in stages 1 to 3, decisions four cycles after their event with the right source and flags, ``sw_done`` only for an APB event and within its bound, the close-order queue bound and order, expiries and APB events issued only while waiting, the held slot, and the waiting bound of an expiry
+   * - ``mms_frer_rcvy_checker`` (engine, issue and reference records)
+     - 29
+     - one issue per cycle, the interlock in stages 1 to 3, decisions four cycles after their event with the right source and flags, ``sw_done`` only for an APB event and within its bound, the close-order queue bound and order, expiries and APB events issued only while waiting, the held slot, the waiting bound of an expiry, the records, decisions and answers against reference records, and no sequence number passed twice while the reference record holds its history bit. The set of passed numbers follows every record write, so a number whose bit a write under a lowered ``HIST_LEN`` cleared may pass again.
    * - ``mms_frer_elim_checker``
      - 27
      - the AXI4-Stream rules on ``m_rcv``, no abort, the length on the first beat against the beats, zero lanes past the keep of a last beat, the timestamp held through the frame, no gap inside a frame or once the next frame's first row was read, order queue bounds, a pass on an empty queue read at once, pops only of decided heads of the right kind, reads of one port per cycle at the head frame's rows, and the beat and frame queue bounds
@@ -1364,7 +1370,7 @@ both blocks of the loopback and system benches.
      - tready against room and descriptors, no store into a full buffer, commits in order and contiguous, readers inside the queue, release only when both are past, read slots alternate, GenSeqNum against a shadow count, untagged frames with sequence 0, one outcome and one counted frame per last beat
    * - ``mms_frer_rep_checker``
      - 28
-     - the AXI4-Stream rules on its output, keep on middle and last beats, zero lanes past the keep of a last beat, the length only on the first beat and equal to the beats, the abort bit only on a closing beat, no gap in a frame, entry to discard mode exactly when due, skips only in discard mode or in the bounded walk after it with nothing read or sent, leaving only at a frame boundary, reads only in its slot and within room, FIFO and queue bounds
+     - the AXI4-Stream rules on its output, keep on middle and last beats, zero lanes past the keep of a last beat, the length only on the first beat and equal to the beats, the abort bit only on a closing beat, no gap in a frame, entry to discard mode exactly when due against the ``STALL_CYCLES`` that the entry decision used, skips only in discard mode or in the bounded walk after it with nothing read or sent, leaving only at a frame boundary, reads only in its slot and within room, FIFO and queue bounds
    * - ``mms_frer_send_checker`` (send buffer and both egresses, bound to the top level)
      - 6
      - against a reference of the committed frames and held beats: no write into a beat of a committed frame before its release, each commit's start and length, each egress's buffer reads in the commit order of its mask with their flags, slots and landed data, and every octet of every frame on ``m_a`` and ``m_b``, the R-TAG included. An egress is no longer checked once it has entered discard mode.
@@ -1397,7 +1403,7 @@ the proofs (Formal proofs, sections Recovery engine and Replication buffers).
      - the tracked stream's decisions, answers and record against a shadow in issue order (outside CI, about 6 minutes)
      - unbounded (induction depth 5)
    * - rcvy_once
-     - the shadow passes a sequence number at most once while it stays in the window, which with rcvy_record gives the engine's once property for all time
+     - the shadow passes a sequence number at most once while it stays in the window, which with rcvy_record gives the engine's once property for all time, with ``HIST_LEN`` held for the whole trace
      - unbounded (induction depth 2)
    * - rcvy_once_bmc
      - the same property on the engine's decisions
@@ -1425,7 +1431,7 @@ the proofs (Formal proofs, sections Recovery engine and Replication buffers).
      - reached by cycle 13, 12 and 12
 
 The buffer proofs run at 8 beats and 4 descriptors per buffer and frames of
-at most 28 octets. The host egress's output stage, which frames an egress
+at most 28 octets, with ``STALL_CYCLES`` held for the whole trace. The host egress's output stage, which frames an egress
 skips in discard mode, the closing beat of a cut frame and the R-TAG's
 sequence number are checked in simulation only.
 
@@ -1453,6 +1459,10 @@ Not checked
   off.
 * Installs of one entry four or more times while a frame that hit it is
   arriving or waiting are never made.
+* The bench's discard check takes a ``STALL_CYCLES`` write as seen by the
+  entry decision at the write's own edge, where the specification allows
+  either value. ``test-frer-stall-write-larger`` and ``-zero`` check that edge
+  themselves, with the scoreboard of ``m_a`` off.
 * Illegal tkeep values on ``s_a`` and ``s_b`` are never sent.
 * When short frames for A only and for B only alternate, an egress can idle
   about one cycle per frame, because both egresses share the gen buffer's read

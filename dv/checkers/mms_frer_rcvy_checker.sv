@@ -360,7 +360,6 @@ module mms_frer_rcvy_model_checker (
     bit counted;
     int stream;
     bit [15:0] seq;
-    int generation;
   } decision_t;
 
   typedef struct {
@@ -368,10 +367,18 @@ module mms_frer_rcvy_model_checker (
     bit [31:0] data;
   } answer_t;
 
+  // A record write as the shadow of passed numbers sees it, due once the
+  // decisions issued before it have come out
+  typedef struct {
+    int stream;
+    bit [15:0] recov;
+    bit [31:0] hist;
+    int after;
+  } write_t;
+
   record_t model[FR_STREAMS];
   record_t prior[FR_STREAMS];
   int flight[FR_STREAMS];
-  int generation[FR_STREAMS];
 
   // Reset timers
   bit [19:0] count;
@@ -383,6 +390,9 @@ module mms_frer_rcvy_model_checker (
 
   decision_t decisions[$];
   answer_t answers[$];
+  write_t writes[$];
+  int issued_decisions;
+  int decided;
 
   // Events wait one cycle, so that they meet the settings and epochs of
   // the engine's stage 1 and an install of the same edge comes after them
@@ -474,7 +484,25 @@ module mms_frer_rcvy_model_checker (
   bit answer_ok;
   bit once_ok;
   bit [15:0] passed[FR_STREAMS][$];
-  int passed_generation[FR_STREAMS];
+
+  // Record write of stream s, once the model has applied it
+  function automatic void note_write(int s);
+    write_t w;
+    w.stream = s;
+    w.recov = model[s].recov;
+    w.hist = model[s].hist;
+    w.after = issued_decisions;
+    writes.push_back(w);
+  endfunction
+
+  // Passed numbers whose history bit the write cleared may pass again
+  function automatic void follow_write(write_t w);
+    for (int i = passed[w.stream].size() - 1; i >= 0; i--) begin
+      bit [15:0] behind;
+      behind = w.recov - passed[w.stream][i];
+      if (behind >= 16'd32 || !w.hist[behind[4:0]]) passed[w.stream].delete(i);
+    end
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -482,17 +510,18 @@ module mms_frer_rcvy_model_checker (
         model[s] = reset_record();
         prior[s] = reset_record();
         flight[s] = 0;
-        generation[s] = 0;
         armed[s] = 1'b0;
         remain[s] = 17'd0;
         reload_in[s] = 0;
         disarm_in[s] = 0;
         passed[s].delete();
-        passed_generation[s] = 0;
       end
       count = 20'd0;
       decisions.delete();
       answers.delete();
+      writes.delete();
+      issued_decisions = 0;
+      decided = 0;
       exp_stream_q.delete();
       exp_due_q.delete();
       held_frame = 1'b0;
@@ -518,24 +547,18 @@ module mms_frer_rcvy_model_checker (
       // Decisions and answers, against the model in issue order
       decision_ok = 1'b1;
       once_ok = 1'b1;
+      while (writes.size() != 0 && writes[0].after <= decided) follow_write(writes.pop_front());
       if (decision_valid) begin
         decision_t d;
         d = decisions.pop_front();
         decision_ok = (decision_pass == d.pass) && (decision_matched == d.matched) &&
             (decision_encoding_err == d.enc_err);
         if (d.counted && decision_pass) begin
-          int length;
-          length = int'(cfg_hist_len[d.stream*6+:6]);
-          if (passed_generation[d.stream] != d.generation) begin
-            passed[d.stream].delete();
-            passed_generation[d.stream] = d.generation;
-          end
           foreach (passed[d.stream][i]) if (passed[d.stream][i] == d.seq) once_ok = 1'b0;
           passed[d.stream].push_back(d.seq);
-          for (int i = passed[d.stream].size() - 1; i >= 0; i--) begin
-            if (int'($signed(passed[d.stream][i] - d.seq)) <= -length) passed[d.stream].delete(i);
-          end
         end
+        decided++;
+        while (writes.size() != 0 && writes[0].after <= decided) follow_write(writes.pop_front());
       end
       answer_ok = 1'b1;
       if (sw_done) begin
@@ -555,8 +578,8 @@ module mms_frer_rcvy_model_checker (
           model[s].take_any = 1'b1;
           model[s].hist = 32'd0;
           model[s].cnt[FR_RC_RESETS]++;
-          generation[s]++;
           disarm_in[s] = 2;
+          note_write(s);
         end
       end
 
@@ -589,8 +612,9 @@ module mms_frer_rcvy_model_checker (
             reload_value[s] = {1'b0, cfg_reset_ticks[s*16+:16]} + 17'd1;
           end
         end
-        d.generation = generation[d.stream];
         decisions.push_back(d);
+        issued_decisions++;
+        if (d.matched && !d.enc_err) note_write(s);
       end
       if (held_sw) begin
         answer_t a;
@@ -608,12 +632,13 @@ module mms_frer_rcvy_model_checker (
           model[s].take_any = 1'b1;
           model[s].hist = 32'd0;
           model[s].cnt[FR_RC_RESETS]++;
-          generation[s]++;
           disarm_in[s] = 3;
           reload_in[s] = 0;
+          note_write(s);
         end else if (held_op == FR_SW_CLEAR) begin
           foreach (model[s].cnt[i]) model[s].cnt[i] = 32'd0;
           model[s].hist &= window(int'(cfg_hist_len[s*6+:6]));
+          note_write(s);
         end
       end
       if (held_exp) begin
@@ -647,7 +672,7 @@ module mms_frer_rcvy_model_checker (
         armed[s] = 1'b0;
         reload_in[s] = 0;
         disarm_in[s] = 0;
-        generation[s]++;
+        note_write(s);
       end
 
       held_frame = iss_frame;

@@ -158,11 +158,17 @@ module mms_frer_rep_checker (
 
   // Discard mode: entered after exactly the set number of stalled cycles,
   // then only the closing beat of a cut frame, and left at a frame boundary
-  // in a cycle with tready high
+  // in a cycle with tready high. The entry is judged against the STALL_CYCLES
+  // that the decision used, sampled before the entry edge. A write that
+  // completes at that edge is seen only by later decisions.
   a_enter_after_stall :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       discard_mode
-  ) |-> cfg_stall_cycles != '0 && stall_run >= int'(cfg_stall_cycles));
+  ) |-> $past(
+      cfg_stall_cycles
+  ) != '0 && stall_run >= int'($past(
+      cfg_stall_cycles
+  )));
 
   a_enter_when_due :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -23,7 +23,8 @@ module mms_frer_rcvy_once_formal (
   always_ff @(posedge clk) init_q <= 1'b0;
   wire rst_n = !init_q;
 
-  // Settings and the followed number, chosen once per trace
+  // Settings and the followed number, chosen once per trace. HIST_LEN never
+  // changes here, so a record write under a lowered HIST_LEN is not proved.
   logic [5:0] hist_len_k;
   logic take_no_seq_k;
   logic [15:0] seq_k;

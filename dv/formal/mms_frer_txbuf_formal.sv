@@ -44,7 +44,8 @@ module mms_frer_txbuf_formal (
 
   // Chosen once per trace: the followed beat of the tracked frame, and the
   // stall limit of discard mode (0, off, outside the ownership and discard
-  // jobs)
+  // jobs). STALL_CYCLES is never written here, so an entry at the edge of a
+  // write is not proved.
   logic [2:0] track_beat_k;
   logic [19:0] stall_cycles_k;
   always_ff @(posedge clk) begin

@@ -1,4 +1,4 @@
-// Edge cases of the send buffer and of stream identification
+// Edge cases of the send buffer, of stream identification and of configuration writes
 `define FRTB_EDGES
 
 // Send buffer figures, in beats and cycles
@@ -309,12 +309,227 @@ task automatic edges_gen_descriptors();
   check(u_src_gen.idle(), "s_gen took all 40 frames once m_a took beats again");
 endtask
 
+// HIST_LEN lowered with history bits set above the new length. The bits stay
+// until the stream's next record write and count again if the length is
+// raised first. After a duplicate (or a CLEAR) under the low length, the
+// number nine behind RecovSeqNum passes once more, and its second copy and a
+// number still inside the short window are discarded.
+function automatic frtb_frame edges_tagged(int s, bit [15:0] seq);
+  frtb_frame f = new_frame(rcv_da[s], rcv_vlan[s], rcv_vid[s], 1, seq, 64);
+  f.stream = s;
+  return f;
+endfunction
+
+task automatic edges_rcvy_expect(int s, int index, bit [31:0] want, string what);
+  bit [31:0] value;
+  read_rcvy(s, index, value);
+  check(value === want, $sformatf(
+        "%s: stream %0d recovery word %0d reads 0x%08x, expected 0x%08x", what, s, index, value, want
+        ));
+endtask
+
+task automatic edges_one_frame(int s, bit [15:0] seq);
+  send_a(edges_tagged(s, seq));
+  wait_idle();
+endtask
+
+task automatic edges_hist_lowered(bit clear);
+  int s = 2;
+  bit [15:0] q = 16'(rnd());
+  int passed_frames;
+  int discarded;
+  int frames_before;
+  bit [11:0] hist_addr = FR_REG_STREAM + 12'(16 * s);
+  reg_write(FR_REG_TICK_CYCLES, QUIET_TICK);
+  install_rcv(s, rcv_da[s], rcv_vlan[s], rcv_vid[s]);
+  set_stream(s, 32, 0, 2000);
+  stream_reset(s);
+  wait_cycles(4);
+  frames_before = rcv_frames_seen;
+
+  // q to q + 19 in order
+  for (int i = 0; i < 20; i++) send_a(edges_tagged(s, q + 16'(i)));
+  wait_idle();
+  passed_frames = 20;
+  edges_rcvy_expect(s, FR_RC_PASSED, 20, "20 frames in order");
+  edges_rcvy_expect(s, FR_RC_STATE, 32'(q + 16'd19), "20 frames in order");
+
+  // Lowered and raised with no write between: bit 10 is consulted again
+  reg_write(hist_addr, 4);
+  reg_write(hist_addr, 32);
+  edges_one_frame(s, q + 16'd9);
+  discarded = 1;
+  edges_rcvy_expect(s, FR_RC_DISCARDED, discarded, "q + 9 after HIST_LEN 4 and 32 with no write");
+
+  // A record write under HIST_LEN 4 clears bits 4 to 31
+  reg_write(hist_addr, 4);
+  if (clear) begin
+    stream_clear(s);
+    passed_frames = 0;
+    discarded = 0;
+  end else begin
+    edges_one_frame(s, q + 16'd19);
+    discarded++;
+  end
+  edges_rcvy_expect(s, FR_RC_DISCARDED, discarded, clear ? "after the CLEAR" : "duplicate of q + 19");
+  reg_write(hist_addr, 32);
+
+  // q + 9 passes once, q + 17 kept its bit
+  edges_one_frame(s, q + 16'd9);
+  passed_frames++;
+  edges_rcvy_expect(s, FR_RC_PASSED, passed_frames, "q + 9 after the write under HIST_LEN 4");
+  edges_one_frame(s, q + 16'd9);
+  edges_one_frame(s, q + 16'd17);
+  discarded += 2;
+  edges_rcvy_expect(s, FR_RC_PASSED, passed_frames, "second q + 9 and q + 17");
+  edges_rcvy_expect(s, FR_RC_DISCARDED, discarded, "second q + 9 and q + 17");
+  edges_rcvy_expect(s, FR_RC_STATE, 32'(q + 16'd19), "RecovSeqNum at the end");
+  check(rcv_frames_seen - frames_before == 21, $sformatf(
+        "m_rcv carried %0d frames of stream %0d, expected 21", rcv_frames_seen - frames_before, s));
+endtask
+
+// STALL_CYCLES written while m_a stalls, the write completing one edge before,
+// at, or one edge after the edge at which the stall count reaches the old
+// value of 40. A decision at the write's own edge may use either value.
+localparam int EDGES_STALL_OLD = 40;
+localparam int EDGES_STALL_HOLD = 60;
+
+longint edges_stall_write_edge = -1;
+longint edges_stall_reach_edge = -1;
+int edges_stall_run;
+
+always @(posedge clk) begin
+  if (rst_n !== 1'b1) begin
+    edges_stall_run = 0;
+  end else begin
+    if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1 &&
+        {paddr[11:2], 2'b00} == FR_REG_STALL_CYCLES)
+      edges_stall_write_edge = cycle + 1;
+    if (m_a_tvalid === 1'b1 && m_a_tready !== 1'b1) edges_stall_run++;
+    else edges_stall_run = 0;
+    if (edges_stall_run == EDGES_STALL_OLD) edges_stall_reach_edge = cycle + 1;
+  end
+end
+
+// Edges from a reg_write called at a falling edge to its completion
+task automatic edges_stall_latency(output int latency);
+  longint start;
+  @(negedge clk);
+  start = cycle;
+  reg_write(FR_REG_STALL_CYCLES, EDGES_STALL_OLD);
+  latency = int'(edges_stall_write_edge - start);
+endtask
+
+task automatic edges_stall_round(int unsigned value, int offset, int latency);
+  frtb_outbound seen[$];
+  frtb_expect wanted;
+  bit [31:0] status;
+  bit entered;
+  longint reach;
+  longint hold_edge;
+  int frames_before = a_frames_seen;
+  longint beats_before = a_beats_seen;
+  longint start;
+  bit [31:0] sent_before, skipped_before, sent_after, skipped_after;
+  string what = $sformatf("STALL_CYCLES %0d written at the entry edge %s %0d", value,
+                          offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+
+  reg_read(FR_REG_CNT_BASE + 12'(4 * FR_CNT_A_SENT), sent_before);
+  reg_read(FR_REG_CNT_BASE + 12'(4 * FR_CNT_A_SKIPPED), skipped_before);
+  compare_out[1] = 0;
+  seen_out[1].delete();
+  send_gen(host_frame(0, 1600));
+  while (a_beats_seen - beats_before < 20) @(negedge clk);
+
+  // Stalls from the edge after next, so the count reaches 40 at hold + 41
+  @(negedge clk);
+  hold_edge = cycle;
+  u_sink_a.hold_low = 1;
+  reach = hold_edge + 1 + EDGES_STALL_OLD;
+  wait_until(reach + offset - latency);
+  reg_write(FR_REG_STALL_CYCLES, value);
+  wait_until(reach + 2);
+  check(edges_stall_reach_edge == reach && edges_stall_write_edge == reach + offset, $sformatf(
+        "%s: count reached %0d at edge %0d and the write completed at edge %0d, planned %0d and %0d",
+        what, EDGES_STALL_OLD, edges_stall_reach_edge, edges_stall_write_edge, reach, reach + offset));
+
+  // The decision at the entry edge used 40 (+1) or the new value (-1)
+  wait_until(reach + 20);
+  reg_read(FR_REG_STATUS, status);
+  entered = status[0];
+  if (offset > 0) check(entered, $sformatf("%s: discard mode entered", what));
+  if (offset < 0) check(!entered, $sformatf("%s: no discard mode", what));
+  $display("%0d edges: %s, discard mode %s", cycle, what, entered ? "entered" : "not entered");
+  if (entered && value == 0) begin
+    wait_until(reach + EDGES_STALL_HOLD);
+    reg_read(FR_REG_STATUS, status);
+    check(status[0], $sformatf("%s: discard mode kept while m_a stalls", what));
+  end
+  wait_until(reach + EDGES_STALL_HOLD);
+  u_sink_a.hold_low = 0;
+  start = cycle;
+  while (a_frames_seen == frames_before && cycle - start < 5_000) @(negedge clk);
+  wait_cycles(50);
+  reg_read(FR_REG_STATUS, status);
+  check(!status[0], $sformatf("%s: discard mode left", what));
+
+  // The frame on m_a: whole, or cut with the closing beat
+  seen = seen_out[1];
+  wanted = model.expect_a.size() != 0 ? model.expect_a[0] : null;
+  check(seen.size() == 1 && wanted != null && a_frames_seen - frames_before == 1, $sformatf(
+        "%s: one frame on m_a, %0d seen", what, seen.size()));
+  if (seen.size() == 1 && wanted != null) begin
+    frtb_outbound o = seen[0];
+    int last = o.data.size() - 1;
+    if (entered)
+      check(
+          last >= 20 && prefix_match(o, wanted, last) && o.keep[last] === 4'h1 &&
+            o.data[last] === 32'd0 && o.user[last][15:0] === 16'h8000, $sformatf(
+          "%s: %0d beats of the frame, then the closing beat with the abort bit", what, last));
+    else check(frame_diff(1, o, wanted) == "", $sformatf("%s: frame whole: %s", what, frame_diff(
+               1, o, wanted)));
+  end
+  reg_read(FR_REG_CNT_BASE + 12'(4 * FR_CNT_A_SENT), sent_after);
+  reg_read(FR_REG_CNT_BASE + 12'(4 * FR_CNT_A_SKIPPED), skipped_after);
+  check(sent_after - sent_before == (entered ? 0 : 1) &&
+          skipped_after - skipped_before == (entered ? 1 : 0), $sformatf(
+        "%s: SENT up by %0d and SKIPPED by %0d", what, sent_after - sent_before,
+        skipped_after - skipped_before));
+
+  // The model has no choice at the write edge, so this egress's outcome
+  // replaces its own, checked above
+  model.port_cnt[FR_CNT_A_SENT] = sent_after;
+  model.port_cnt[FR_CNT_A_SKIPPED] = skipped_after;
+  model.expect_a.delete();
+  seen_out[1].delete();
+  compare_out[1] = 1;
+  reg_write(FR_REG_STALL_CYCLES, EDGES_STALL_OLD);
+  wait_cycles(40);
+endtask
+
+task automatic edges_stall_write(int unsigned value);
+  int latency;
+  reg_write(FR_REG_TICK_CYCLES, QUIET_TICK);
+  install_gen(0, gen_da[0], gen_vlan[0], gen_vid[0], 2'b01);
+  wait_cycles(4);
+  edges_stall_latency(latency);
+  for (int offset = -1; offset <= 1; offset++) edges_stall_round(value, offset, latency);
+
+  // Every egress frame is compared again
+  send_gen(host_frame(0, 200));
+  wait_idle();
+endtask
+
 task automatic run_edges(input string name, output bit found);
   found = 1;
   case (name)
     "gen_full": edges_gen_full();
     "short_unmatched": edges_short_unmatched();
     "gen_descriptors": edges_gen_descriptors();
+    "hist_lowered": edges_hist_lowered(0);
+    "hist_lowered_clear": edges_hist_lowered(1);
+    "stall_write_larger": edges_stall_write(400);
+    "stall_write_zero": edges_stall_write(0);
     default: found = 0;
   endcase
 endtask
