@@ -1197,16 +1197,27 @@ cycle per frame. This comes from the one shared read port. The line-rate
 target holds for frames of one mask.
 
 Discard mode starts at the edge that ends the ``STALL_CYCLES``-th cycle in a
-row with a beat held. Beats already fetched are drained and the queue head is
-skipped one per cycle. The frame cut by discard mode counts as skipped, like
-those after it. The egress leaves at an edge x where nothing is held, tready
-is high and no frame is partly fetched, and ``STATUS`` falls then. Frames that
-were queued behind the stalled beat may still wait in the descriptor queue at
-that edge, so the egress goes on skipping, one per cycle and with nothing read
-or sent, up to the tail as it stands in the cycle after x. Every frame
-committed at edge x or earlier is therefore skipped, and this takes at most
-33 cycles. The formatter's word also passes a lane mask from its keep, so the
-lanes past a last beat leave as zero.
+row with a beat held. From then on nothing is read, and in each cycle one
+fetched beat is drained and the queue head is skipped. The frame cut by
+discard mode counts as skipped, like those after it. A drained first beat
+counts its frame too, so the skip waits for a cycle while one is drained, to
+keep to one ``SKIPPED`` strobe per cycle.
+
+The egress leaves at edge x, the end of the first cycle after the held and
+closing beats have been taken in which tready is high, and ``STATUS`` falls
+then. The exit looks only at the output register and tready. After a short
+discard mode the drain may not be done by x. In the shortest case the held
+beat is taken in the first cycle of discard mode and the closing beat in the
+next, so x comes three edges after the entry, and a fetched beat and the cut
+frame's entry can still be waiting then. The egress therefore flushes after
+x, with nothing read or sent. It drains what is left and skips up to the tail
+as it stands in the cycle after x. Every frame committed at edge x or earlier
+is skipped. A frame that commits at edge x + 1 shows in the tail only from
+cycle x + 2, after the end has been taken, and is sent. The flush takes at
+most 33 cycles.
+
+The formatter's word also passes a lane mask from its keep, so the lanes past
+a last beat leave as zero.
 
 Signals between units
 =====================

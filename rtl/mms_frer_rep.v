@@ -168,15 +168,17 @@ module mms_frer_rep #(
   wire front_done = fetch_go && (front_left_one || (fetch_pair && front_left_two));
   wire back_done = fetch_go && fetch_next && back_left_one;
 
-  // Discard mode: skip the queue head once the FIFO is drained. After the
-  // exit we keep skipping up to the tail seen in the cycle after it, so that
-  // every frame committed up to the exit edge is skipped, however many were
-  // queued behind the stalled beat.
+  // Discard mode drains the fetched beats and skips queue entries, one of
+  // each per cycle. The exit depends on the port alone, so some of that work
+  // may remain. The flush after the exit finishes it and skips up to the tail
+  // seen in the cycle after the exit, which holds the frames committed up to
+  // the exit edge.
   wire discard_exit;
-  wire skip_go = skipping && fifo_empty && !rep_rd_valid_q && rep_front_valid_q;
+  wire drain_first;
+  wire skip_go = skipping && rep_front_valid_q && !drain_first;
   wire flush_hold = rep_flush_q && !rep_flush_open_q;
   wire [FR_DESC_PTR_W-1:0] prefetch_limit = flush_hold ? rep_skip_end_q : desc_tail;
-  wire flush_done = (rep_prefetch_ptr_q == prefetch_limit) && !rep_front_valid_q;
+  wire flush_done;
   wire pop_front = front_done || skip_go;
   wire pop_back = back_done;
 
@@ -328,9 +330,9 @@ module mms_frer_rep #(
       (head_last || (available >= FIFO_CNT_TWO) || fetch_go);
   wire beat_ok = rep_format_busy_q ? (!format_need || head_valid) : start_ok;
   wire out_free = !rep_out_valid_q || m_tready;
-  wire format_fire = !rep_discard_q && out_free && beat_ok;
+  wire format_fire = !skipping && out_free && beat_ok;
   wire format_pop = format_fire && (!rep_format_busy_q || format_need);
-  wire drain_pop = rep_discard_q && head_valid;
+  wire drain_pop = skipping && head_valid;
   wire fifo_pop = format_pop || drain_pop;
 
   wire [15:0] format_low = rep_format_done_q ? 16'h0000 : head_data[15:0];
@@ -374,8 +376,12 @@ module mms_frer_rep #(
   wire [FR_STALL_W:0] stall_count = {1'b0, rep_stall_q} + STALL_ONE;
   wire discard_enter = !rep_discard_q && (cfg_stall_cycles != {FR_STALL_W{1'b0}}) &&
       rep_out_valid_q && !m_tready && (stall_count >= {1'b0, cfg_stall_cycles});
-  assign discard_exit = rep_discard_q && !rep_out_valid_q && m_tready && fifo_empty &&
-      !rep_rd_valid_q && !(rep_front_valid_q && rep_front_started_q);
+  assign discard_exit = rep_discard_q && !rep_out_valid_q && m_tready;
+
+  // A skip waits while a drained first beat counts, because both strobe the
+  // one SKIPPED count
+  assign drain_first  = head_valid && head_first;
+  assign flush_done   = (rep_prefetch_ptr_q == prefetch_limit) && !rep_front_valid_q && !head_valid;
 
   // FIFO
   wire [FIFO_IDX_W-1:0] fifo_wr_next = rep_fifo_wr_q + 1'b1;
