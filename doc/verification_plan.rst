@@ -1118,9 +1118,9 @@ unmatched commit are flagged as open, and a test fails on a flagged event
 unless it checks that frame itself.
 Discard mode on ``m_a`` and ``m_b`` is followed from the ports. An episode
 begins after ``STALL_CYCLES`` cycles with a beat held, closes when the held
-beat and any closing beat have been taken, and is left in the next cycle with
-tready high. Frames committed while it is open must be skipped, and frames
-committed between its close and its end may be sent or skipped.
+beat and any closing beat have been taken, and is left at edge x, the next
+edge that samples tready high. Every frame behind the held one that commits
+at edge x or earlier must be skipped, and every later one must be sent.
 
 Counters are checked at the edge a read shows, the edge before the one that
 completes it. GenSeqNum steps one edge after a commit and ``GEN_SENT`` counts
@@ -1261,6 +1261,9 @@ the full counter read and the check that no expected frame is left.
    * - ``test-frer-discard-last-a``, ``-b``
      - the stalled beat is its frame's last
      - no closing beat, the frame counts in ``SENT``, the frames reached are skipped
+   * - ``test-frer-discard-exit-a``, ``-b``, ``-mask-a``, ``-mask-b``, ``-a-other-random``, ``-b-other-random``, ``-a-other-low``, ``-b-other-low``
+     - with ``STALL_CYCLES`` 12, one egress takes a 40-octet host frame P with tready low for 12 to 16 cycles from its first cycle with a beat held, at beat 0, 1, 5 or the last beat of P, with 0 or 2 frames queued behind P and a frame F whose last beat on ``s_gen`` is placed so that F commits from x - 1 to x + 6 (320 trials). Frames go by ``DEFAULT_PORTS`` or by a generation entry, to the stalled egress alone or to both, with the other egress's tready high, random (75%) or low until a few cycles after x
+     - on each egress, x from the ports, P cut after its held beat (or whole when it is the last), every later frame skipped exactly when it commits at x or earlier, and ``SENT`` and ``SKIPPED`` counting what the rule gives
    * - ``test-frer-output-lanes``
      - frames of every length modulo 4 on all outputs, tagged and untagged, stripped and whole
      - the lanes beyond tkeep of every last beat are zero
@@ -1449,10 +1452,6 @@ Not checked
   frame is reported as a separate figure in ``test-frer-latency``, and frames
   whose own stream has a command, read or expiry near the close are only
   reported in ``test-frer-pipeline-wait``.
-* The bench's discard check accepts either outcome for a frame committed
-  between the close of an episode and the cycle it is left, where the
-  specification skips every frame committed by the exit edge. Only
-  ``test-frer-discard-commit`` and ``-0`` check that case exactly.
 * The bench checks ``s_gen_tready`` against the room of the send buffer only
   while ``STALL_CYCLES`` is at least 10,000, so that no egress can enter
   discard mode. ``test-frer-gen-full`` checks it itself with discard mode

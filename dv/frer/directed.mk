@@ -37,6 +37,16 @@ $(eval $(call frtb_test,discard-b,discard_b,421,))
 $(eval $(call frtb_test,discard-last-a,discard_last_a,423,))
 $(eval $(call frtb_test,discard-last-b,discard_last_b,424,))
 
+# Discard mode left soon after it is entered: frames that commit after edge x are sent
+$(eval $(call frtb_test,discard-exit-a,discard_exit,441,+port=0 +route=0))
+$(eval $(call frtb_test,discard-exit-b,discard_exit,442,+port=1 +route=0))
+$(eval $(call frtb_test,discard-exit-mask-a,discard_exit,443,+port=0 +route=2))
+$(eval $(call frtb_test,discard-exit-mask-b,discard_exit,444,+port=1 +route=2))
+$(eval $(call frtb_test,discard-exit-a-other-random,discard_exit,445,+port=0 +route=1 +other=1))
+$(eval $(call frtb_test,discard-exit-b-other-random,discard_exit,446,+port=1 +route=3 +other=1))
+$(eval $(call frtb_test,discard-exit-a-other-low,discard_exit,447,+port=0 +route=3 +other=2))
+$(eval $(call frtb_test,discard-exit-b-other-low,discard_exit,448,+port=1 +route=1 +other=2))
+
 # Counterexamples of the recovery pipeline's protocol model
 $(eval $(call frtb_test,install-reload,install_reload,429,))
 $(eval $(call frtb_test,epoch-wrap,epoch_wrap,430,))

@@ -383,13 +383,14 @@ module mms_frtb;
 
   // Discard mode on m_a and m_b, followed from the ports: an episode enters
   // after STALL_CYCLES cycles with a beat held, is closed when the held beat
-  // (and the closing beat of a cut frame) has been taken, and is left in the
-  // next cycle with tready high. Frames committed before the leaving cycle may
-  // be skipped, those committed while the episode is open must be.
+  // (and the closing beat of a cut frame) has been taken, and is left at the
+  // next edge x that samples tready high. Every frame behind the held one that
+  // commits at edge x or earlier is skipped, and later ones are sent.
   class frtb_episode;
     longint enter;
     longint closed = -1;
     longint leave  = -1;
+    frtb_expect held;
   endclass
 
   frtb_episode episodes[3][$];
@@ -399,17 +400,20 @@ module mms_frtb;
   bit cut_pending[3];
   int skipped_seen[3];
 
-  function automatic bit may_skip(int which, longint commit);
+  // Both take the edge of the frame's last beat on s_gen, two before its commit
+  function automatic bit may_skip(int which, longint close);
     foreach (episodes[which][i])
-    if (episodes[which][i].leave < 0 || commit < episodes[which][i].leave) return 1;
+    if (episodes[which][i].leave < 0 || close + 2 <= episodes[which][i].leave) return 1;
     return 0;
   endfunction
 
-  function automatic bit must_skip(int which, longint commit);
-    foreach (episodes[which][i])
-    if (commit > episodes[which][i].enter &&
-        (episodes[which][i].closed < 0 || commit < episodes[which][i].closed))
-      return 1;
+  function automatic bit must_skip(int which, frtb_expect e);
+    foreach (episodes[which][i]) begin
+      frtb_episode ep = episodes[which][i];
+      bit behind = ep.held == null ? e.close_edge + 2 > ep.enter :
+          e != ep.held && e.close_edge >= ep.held.close_edge;
+      if (behind && (ep.leave < 0 || e.close_edge + 2 <= ep.leave)) return 1;
+    end
     return 0;
   endfunction
 
@@ -484,7 +488,7 @@ module mms_frtb;
     // of one of them may still be a later frame, because short unmatched
     // frames are often alike, so it fails only if no later frame matches.
     while (e != null && must_skip(
-        which, e.close_edge
+        which, e
     )) begin
       if (frame_diff(which, o, e) == "") skipped_alike = e;
       void'(skip_head(which));
@@ -535,8 +539,15 @@ module mms_frtb;
     case (egress_state[which])
       0:
       if (model.stall_cycles != 0 && stall_run[which] >= model.stall_cycles) begin
+        frtb_expect head = egress_head(which);
+        // frames that earlier episodes skipped go first, so the head is the held frame
+        while (head != null && may_skip(which, head.close_edge)) begin
+          void'(skip_head(which));
+          head = egress_head(which);
+        end
         ep = new();
         ep.enter = edge_now;
+        ep.held  = head;
         cover_note(NOTE_DISCARD, which, last !== 1'b1 ? 0 : 1, egress_state[3-which] != 0);
         // skipped frames leave no beats, so the send buffer is not followed
         // again until the traffic has drained

@@ -2088,6 +2088,356 @@ task automatic dir_onebeat_reads();
         "%0d of 16 timers ran out in the flood", model.resets_by_timer));
 endtask
 
+// Discard mode left soon after it is entered. Each trial stalls one egress on
+// a 40-octet frame P at a chosen beat for a chosen number of cycles, with
+// frames queued behind P and a frame F whose last beat on s_gen is placed so
+// that F commits a chosen number of edges from the edge x at which the egress
+// leaves discard mode. Every frame of each egress is then checked against x as
+// the ports show it: skipped when it commits at x or earlier, sent otherwise.
+localparam int EXIT_STALL_CYCLES = 12;
+localparam int EXIT_P_LEN = 40;
+localparam int EXIT_QUEUED_LEN = 16;
+localparam int EXIT_STALLS[5] = '{12, 13, 14, 15, 16};
+// -1 is the last beat of P
+localparam int EXIT_POSITIONS[4] = '{0, 1, 5, -1};
+
+int exit_trials;
+int exit_failed_trials;
+string exit_failed_list[$];
+// F's commit against x on the egress that was held low, over the trials
+int exit_other_offsets[int];
+
+function automatic void exit_stall(int which, int skip, int cycles);
+  if (which == 1) begin
+    u_sink_a.hold_skip   = skip;
+    u_sink_a.hold_cycles = cycles;
+  end else begin
+    u_sink_b.hold_skip   = skip;
+    u_sink_b.hold_cycles = cycles;
+  end
+endfunction
+
+// The stalled egress has reached its held beat, or finished its stall
+function automatic bit exit_holding(int which);
+  return which == 1 ? u_sink_a.hold_skip == 0 : u_sink_b.hold_skip == 0;
+endfunction
+
+function automatic bit exit_stall_over(int which);
+  return which == 1 ? u_sink_a.hold_cycles == 0 : u_sink_b.hold_cycles == 0;
+endfunction
+
+function automatic void exit_other(int which, int ready_percent, bit hold_low);
+  if (which == 1) begin
+    u_sink_a.ready_percent = ready_percent;
+    u_sink_a.hold_low = hold_low;
+  end else begin
+    u_sink_b.ready_percent = ready_percent;
+    u_sink_b.hold_low = hold_low;
+  end
+endfunction
+
+function automatic bit exit_valid(int which);
+  return which == 1 ? m_a_tvalid === 1'b1 : m_b_tvalid === 1'b1;
+endfunction
+
+// One egress's frames of the trial, in commit order, against what it sent.
+// held is the index of the beat of P that the egress held, -1 without a stall.
+task automatic exit_check_egress(int which, frtb_expect wanted[$], int first_episode, int held,
+                                bit [31:0] sent_before, bit [31:0] skipped_before, string trial,
+                                output int errors);
+  string port_name = which == 1 ? "m_a" : "m_b";
+  frtb_outbound seen[$] = seen_out[which];
+  int sent = 0;
+  int skipped = 0;
+  int next = 0;
+  int p_beats;
+  bit cut;
+  longint x = -1;
+  bit [31:0] value;
+  errors = 0;
+
+  if (episodes[which].size() > first_episode + 1) begin
+    errors++;
+    check(0, $sformatf("%s: %s entered discard mode %0d times", trial, port_name,
+                       episodes[which].size() - first_episode));
+    return;
+  end
+  if (episodes[which].size() == first_episode + 1) x = episodes[which][$].leave;
+  if ((held >= 0) != (x >= 0)) begin
+    errors++;
+    check(0, $sformatf("%s: %s %s discard mode", trial, port_name,
+                       held >= 0 ? "never left or never entered" : "entered"));
+    return;
+  end
+
+  // P first: cut after its held beat, or whole when the held beat is its last
+  p_beats = beats_of(wanted[0].data.size());
+  cut = x >= 0 && held < p_beats - 1;
+  if (seen.size() == 0) begin
+    errors++;
+    check(0, $sformatf("%s: %s sent nothing, P expected %s", trial, port_name,
+                       cut ? "cut" : "whole"));
+    return;
+  end
+  if (cut) begin
+    frtb_outbound o = seen[0];
+    int last = o.data.size() - 1;
+    bit ok = last == held + 1 && prefix_match(o, wanted[0], last) && o.keep[last] === 4'h1 &&
+        o.data[last] === 32'h0 && o.user[last][15:0] === 16'h8000;
+    if (!ok) errors++;
+    check(ok, $sformatf("%s: %s cuts P after beat %0d with a closing beat (%0d beats seen)",
+                        trial, port_name, held, o.data.size()));
+    skipped++;
+  end else begin
+    string why = frame_diff(which, seen[0], wanted[0]);
+    if (why != "") errors++;
+    check(why == "", $sformatf("%s: %s sends P whole: %s", trial, port_name, why));
+    sent++;
+  end
+  next = 1;
+
+  // Frames behind P, by their commit against x
+  for (int i = 1; i < wanted.size(); i++) begin
+    longint commit = wanted[i].close_edge + 2;
+    bit skip = x >= 0 && commit <= x;
+    string name = i == wanted.size() - 1 ? "F" : $sformatf("queued frame %0d", i);
+    if (skip) begin
+      skipped++;
+      if (next < seen.size() && frame_diff(which, seen[next], wanted[i]) == "") begin
+        errors++;
+        check(0, $sformatf("%s: %s sent %s, committed at edge %0d, x = %0d", trial, port_name,
+                           name, commit, x));
+        next++;
+      end
+    end else begin
+      sent++;
+      if (next < seen.size() && frame_diff(which, seen[next], wanted[i]) == "") next++;
+      else begin
+        errors++;
+        check(0, $sformatf(
+              "%s: %s lost %s, committed at edge %0d, %s",
+              trial,
+              port_name,
+              name,
+              commit,
+              x >= 0 ? $sformatf("x = %0d", x) : "no discard mode"
+              ));
+      end
+    end
+  end
+  if (next != seen.size()) begin
+    errors++;
+    check(0, $sformatf("%s: %s sent %0d frames, the rule gives %0d", trial, port_name,
+                       seen.size(), next));
+  end
+
+  // Counters, read well after the status bit fell, against their values
+  // before the trial
+  reg_read(FR_REG_CNT_BASE + 12'(4 * (which == 1 ? FR_CNT_A_SENT : FR_CNT_B_SENT)), value);
+  if (value - sent_before != sent) errors++;
+  check(value - sent_before == sent, $sformatf(
+        "%s: %s SENT counted %0d, expected %0d", trial, port_name, value - sent_before, sent));
+  reg_read(FR_REG_CNT_BASE + 12'(4 * (which == 1 ? FR_CNT_A_SKIPPED : FR_CNT_B_SKIPPED)), value);
+  if (value - skipped_before != skipped) errors++;
+  check(value - skipped_before == skipped, $sformatf(
+        "%s: %s SKIPPED counted %0d, expected %0d", trial, port_name, value - skipped_before,
+        skipped));
+
+  // The model keeps the counts that the rule gives, not the ones read
+  model.port_cnt[which == 1 ? FR_CNT_A_SENT : FR_CNT_B_SENT] += sent;
+  model.port_cnt[which == 1 ? FR_CNT_A_SKIPPED : FR_CNT_B_SKIPPED] += skipped;
+endtask
+
+// route 0: unmatched, DEFAULT_PORTS the stalled egress alone; 1: unmatched,
+// DEFAULT_PORTS both; 2: matched, mask the stalled egress alone; 3: matched,
+// mask both. other 0: the other egress ready; 1: random tready; 2: tready low
+// until after x.
+task automatic dir_exit_trial(int port, int route, int other, int stall, int position,
+                              int queued, int offset);
+  int stalled = 1 + port;
+  int free = 2 - port;
+  bit matched = route >= 2;
+  bit [1:0] ports = route == 0 || route == 2 ? 2'(1 << port) : 2'b11;
+  int entry = route == 3 ? 1 : 0;
+  int p_beats = beats_of(EXIT_P_LEN + (matched ? FR_RTAG_LEN : 0));
+  int held = position < 0 ? p_beats - 1 : position;
+  bit held_last = held == p_beats - 1;
+  int first_episode[3];
+  bit [31:0] sent_before[3];
+  bit [31:0] skipped_before[3];
+  frtb_frame p, f;
+  frtb_expect wanted[3][$];
+  longint start;
+  longint held_start = -1;
+  longint x_plan, x_seen, f_commit;
+  longint let_go = -1;
+  int errors = 0;
+  string trial;
+  bit [31:0] status;
+  string failed_ports = "";
+
+  trial = $sformatf("trial stall %0d, held beat %0d%s, %0d queued, F at x %s%0d, %s egress %s",
+                    stall, held, held_last ? " (last)" : "", queued, offset < 0 ? "- " : "+ ",
+                    offset < 0 ? -offset : offset, port ? "m_b" : "m_a",
+                    other == 0 ? "ready" : other == 1 ? "random" : "low");
+  exit_trials++;
+
+  // Both egresses idle and out of discard mode
+  start = cycle;
+  while (!(u_src_gen.idle() && !exit_valid(1) && !exit_valid(2) && egress_state[1] == 0 &&
+           egress_state[2] == 0) && cycle - start < 5000)
+    @(negedge clk);
+  wait_cycles(8);
+  @(negedge clk);
+  for (int which = 1; which < 3; which++) begin
+    first_episode[which] = episodes[which].size();
+    seen_out[which].delete();
+    reg_read(FR_REG_CNT_BASE + 12'(4 * (which == 1 ? FR_CNT_A_SENT : FR_CNT_B_SENT)),
+             sent_before[which]);
+    reg_read(FR_REG_CNT_BASE + 12'(4 * (which == 1 ? FR_CNT_A_SKIPPED : FR_CNT_B_SKIPPED)),
+             skipped_before[which]);
+  end
+  @(negedge clk);
+
+  exit_other(stalled, 100, 0);
+  exit_stall(stalled, held, stall);
+  exit_other(free, other == 1 ? 75 : 100, other == 2);
+
+  p = matched ? dir_host(entry, EXIT_P_LEN) : dir_unmatched(EXIT_P_LEN);
+  send_gen(p);
+  for (int i = 0; i < queued; i++)
+    send_gen(matched ? dir_host(entry, EXIT_QUEUED_LEN) : dir_unmatched(EXIT_QUEUED_LEN));
+  f = matched ? dir_host(entry, queued != 0 ? EXIT_QUEUED_LEN : 64) :
+      dir_unmatched(queued != 0 ? EXIT_QUEUED_LEN : 64);
+  f.last_not_before = 64'h7FFF_FFFF_FFFF_FFFF;
+  send_gen(f);
+
+  // The first cycle of the stall, then F's last beat at edge x + offset - 2
+  start = cycle;
+  while (!(exit_holding(stalled) && exit_valid(stalled)) && cycle - start < 2000) @(negedge clk);
+  check(exit_holding(stalled) && exit_valid(stalled), $sformatf("%s: the held beat came", trial));
+  held_start = cycle + 1;
+  x_plan = held_start + stall + (held_last ? 1 : 2);
+  f.last_not_before = x_plan + offset - 4;
+  if (f.last_not_before <= cycle) errors++;
+  check(f.last_not_before > cycle, $sformatf("%s: F's last beat can still be placed", trial));
+
+  // The other egress, held low, is let go a few cycles after x
+  if (other == 2) begin
+    let_go = x_plan + rnd_range(0, 8);
+    wait_until(let_go);
+    exit_other(free, 100, 0);
+  end
+
+  // Everything out, and SKIPPED given the 33 cycles it may lag by
+  start = cycle;
+  while (!(u_src_gen.idle() && !exit_valid(1) && !exit_valid(2) && egress_state[1] == 0 &&
+           egress_state[2] == 0 && exit_stall_over(stalled)) && cycle - start < 5000)
+    @(negedge clk);
+  wait_cycles(60);
+  exit_other(free, 100, 0);
+
+  // The stimulus landed where it was aimed
+  wanted[1] = model.expect_a;
+  wanted[2] = model.expect_b;
+  x_seen = episodes[stalled].size() > first_episode[stalled] ?
+      episodes[stalled][first_episode[stalled]].leave : -1;
+  f_commit = wanted[stalled].size() != 0 ? wanted[stalled][$].close_edge + 2 : -1;
+  if (x_seen != x_plan || f_commit - x_seen != offset ||
+      wanted[stalled].size() != queued + 2) begin
+    errors++;
+    check(0, $sformatf(
+          "%s: stimulus missed its aim: stall from cycle %0d, x %0d (planned %0d), F commits at %0d, %0d frames",
+          trial,
+          held_start,
+          x_seen,
+          x_plan,
+          f_commit,
+          wanted[stalled].size()
+          ));
+  end
+
+  for (int which = 1; which < 3; which++) begin
+    int held_here;
+    int egress_errors;
+    if (!ports[which-1]) begin
+      if (seen_out[which].size() != 0) errors++;
+      check(seen_out[which].size() == 0, $sformatf("%s: nothing on the egress outside the mask",
+                                                   trial));
+      continue;
+    end
+    if (wanted[which].size() != queued + 2) begin
+      errors++;
+      check(0, $sformatf("%s: the model holds %0d frames for egress %0d", trial,
+                         wanted[which].size(), which));
+      continue;
+    end
+    held_here = -1;
+    if (which == stalled) held_here = held;
+    else if (other == 2 && episodes[which].size() > first_episode[which]) held_here = 0;
+    exit_check_egress(which, wanted[which], first_episode[which], held_here, sent_before[which],
+                      skipped_before[which], trial, egress_errors);
+    errors += egress_errors;
+    if (egress_errors != 0) failed_ports = {failed_ports, which == 1 ? " m_a" : " m_b"};
+  end
+
+  if (other == 2 && episodes[free].size() > first_episode[free] && wanted[free].size() != 0)
+    exit_other_offsets[int'(wanted[free][$].close_edge + 2 - episodes[free][$].leave)]++;
+
+  reg_read(FR_REG_STATUS, status);
+  if (status[1:0] != 0) errors++;
+  check(status[1:0] == 0, $sformatf("%s: STATUS reads 0x%08x after the trial", trial, status));
+
+  if (errors != 0) begin
+    exit_failed_trials++;
+    exit_failed_list.push_back($sformatf("S%0d h%0d q%0d x%s%0d%s", stall, held, queued,
+                                         offset < 0 ? "-" : "+", offset < 0 ? -offset : offset,
+                                         failed_ports));
+  end
+  model.expect_a.delete();
+  model.expect_b.delete();
+  seen_out[1].delete();
+  seen_out[2].delete();
+endtask
+
+task automatic dir_discard_exit();
+  int port = 0;
+  int route = 0;
+  int other = 0;
+  string text;
+  void'($value$plusargs("port=%d", port));
+  void'($value$plusargs("route=%d", route));
+  void'($value$plusargs("other=%d", other));
+  dir_quiet_setup();
+  reg_write(FR_REG_STALL_CYCLES, EXIT_STALL_CYCLES);
+  set_ctrl(1, 1, 1, route == 1 || route == 3 ? 2'b11 : 2'(1 << port));
+  if (route >= 2) begin
+    install_gen(0, gen_da[0], gen_vlan[0], gen_vid[0], 2'(1 << port));
+    install_gen(1, gen_da[1], gen_vlan[1], gen_vid[1], 2'b11);
+  end
+  wait_cycles(4);
+  compare_out[1] = 0;
+  compare_out[2] = 0;
+
+  foreach (EXIT_STALLS[s])
+  foreach (EXIT_POSITIONS[h])
+  for (int queued = 0; queued <= 2; queued += 2)
+  for (int offset = -1; offset <= 6; offset++)
+  dir_exit_trial(port, route, other, EXIT_STALLS[s], EXIT_POSITIONS[h], queued, offset);
+
+  text = "";
+  foreach (exit_failed_list[i]) text = {text, i == 0 ? " " : ", ", exit_failed_list[i]};
+  $display("%s: %0d trials, %0d failed%s%s", run_name, exit_trials, exit_failed_trials,
+           exit_failed_trials != 0 ? ":" : "", text);
+  if (other == 2) begin
+    text = "";
+    foreach (exit_other_offsets[k]) text = {text, $sformatf(" %0d:%0d", k, exit_other_offsets[k])};
+    $display("%s: F's commit minus x on the egress held low (offset:trials)%s", run_name, text);
+  end
+  compare_out[1] = 1;
+  compare_out[2] = 1;
+endtask
+
 task automatic run_directed(input string name, output bit found);
   found = 1;
   case (name)
@@ -2128,6 +2478,7 @@ task automatic run_directed(input string name, output bit found);
     "pop_reads": dir_pop_reads();
     "gen_one_reader": dir_gen_one_reader();
     "discard_mixed": dir_discard_mixed();
+    "discard_exit": dir_discard_exit();
     "install_edges_a": dir_install_edges(0);
     "install_edges_b": dir_install_edges(1);
     "install_edges_gen": dir_install_edges(2);

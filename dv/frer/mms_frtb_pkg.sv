@@ -53,6 +53,8 @@ package mms_frtb_pkg;
     int bad_keep_beat = -1;
     bit [3:0] bad_keep;
     longint not_before;
+    // the last beat waits for this cycle
+    longint last_not_before;
     // what the talker meant, for messages only
     int stream = -1;
     int seq = -1;

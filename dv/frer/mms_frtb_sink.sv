@@ -20,6 +20,10 @@ module mms_frtb_sink (
   // Line pacing: after each frame, tready stays low for the rest of the
   // cycles the frame would hold a 10 Gb/s line, with FCS, preamble and gap
   bit line_rate = 0;
+  // A stall of a set length: once hold_skip more beats have been taken,
+  // tready is low in the next hold_cycles cycles that have tvalid high
+  int hold_skip = 0;
+  int hold_cycles = 0;
   int frame_octets;
   int frame_beats;
   longint frames_taken;
@@ -44,6 +48,11 @@ module mms_frtb_sink (
     end else begin
       bit stall_start, ready;
       int stall_length;
+      if (hold_cycles > 0) begin
+        if (hold_skip > 0) begin
+          if (tvalid === 1'b1 && tready === 1'b1) hold_skip--;
+        end else if (tvalid === 1'b1) hold_cycles--;
+      end
       if (tvalid === 1'b1 && tready === 1'b1) begin
         beats_taken++;
         frame_beats++;
@@ -65,7 +74,8 @@ module mms_frtb_sink (
       if (stall_left > 0) begin
         stall_left--;
         tready <= 1'b0;
-      end else tready <= !hold_low && ready;
+      end else if (hold_cycles > 0 && hold_skip == 0) tready <= 1'b0;
+      else tready <= !hold_low && ready;
     end
   end
 

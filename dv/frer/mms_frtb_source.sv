@@ -108,7 +108,8 @@ module mms_frtb_source #(
           current = pending.pop_front();
           beat = 0;
         end
-        if (idle_left > 0 || current == null) begin
+        if (idle_left > 0 || current == null ||
+            (beat == current.beats() - 1 && cycle < current.last_not_before)) begin
           if (idle_left > 0) idle_left--;
           tvalid <= 1'b0;
           tlast  <= 1'b0;
