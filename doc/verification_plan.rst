@@ -870,7 +870,7 @@ line rate; the express start latency; the express delay bound for addFragSize
 0 to 3, random and the directed worst case; hold and release; every client
 error (underrun, length errors both ways, abort); preemption and verification
 changes, link loss and transmit enable; the gate list (events, commits, copy-back,
-limits, disable, time jumps); registers and reset. ``test-tx-mt1`` to
+limits, disable, time jumps, hold at a switch); registers and reset. ``test-tx-mt1`` to
 ``test-tx-mt7`` are the protocol models' counterexamples. The link-loss tests
 include an abandon in the W1 step of a continuation, and the abort tests frames
 of 57 to 59 octets (see Coverage).
@@ -991,6 +991,39 @@ from 3 cycles after the sample that passes the restart time up to that cycle.
    * - ``gate-jumps``
      - Three steps back by 100 to 4,000 ns and three forward by 3,000 to 12,000 ns, small or jumps as they fall.
      - As above.
+
+Hold at a switch
+----------------
+
+Hold starts low at every switch and at the restart after a time jump, and only
+a Set-And-Hold-MAC entry 0 sets it again. The gate model applies this rule. It
+also tells the bench model of each switch and restart in the cycle in which it
+shows, because the bench model follows hold from ``gate_states`` and cannot
+tell a switch from an ordinary event. Each target below runs at 10 Gb/s with a
+preemptable frame that waits for hold and reads ``STATUS.HOLD`` before and
+after the switch. The waiting mPacket's W0 must be taken exactly 4 cycles
+(``RELEASE_ADVANCE``) after hold falls. A frame offered while hold is low must
+be taken 6 cycles after the edge that met its start rule, as on a quiet line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 38 36
+
+   * - target ``test-tx-``
+     - stimulus
+     - checked besides the above
+   * - ``gate-switch-hold-to-states``, ``gate-switch-hold-to-hold``, ``gate-switch-hold-to-release``
+     - A one-entry list with Set-And-Hold-MAC, then a list whose entry 0 is SetGateStates, Set-And-Hold-MAC or Set-And-Release-MAC. After a Set-And-Hold-MAC entry 0, entry 1 releases 6,000 ns later, and otherwise every entry is SetGateStates.
+     - Hold low from t + 3 unless entry 0 is Set-And-Hold-MAC, in which case the frame waits for entry 1.
+   * - ``gate-switch-release-to-states``, ``gate-switch-release-to-hold``, ``gate-switch-release-to-release``
+     - The same after a one-entry list with Set-And-Release-MAC. The frame is offered after the switch.
+     - Hold stays low, or rises under a Set-And-Hold-MAC entry 0 and the frame waits for entry 1.
+   * - ``gate-switch-mid-frame``
+     - A 1,500-octet frame on the line when a Set-And-Hold-MAC entry starts, and a list of SetGateStates entries switching in 3,000 ns later.
+     - The frame is broken once, no continuation starts before the switch, and the continuation is taken at t + 7.
+   * - ``gate-jump-restart-hold``
+     - A jump back by 5,000 ns during the Set-And-Hold-MAC entry 1 of a list whose entry 0 is SetGateStates.
+     - Hold low after the jump and after the restart, ``RESTART`` 0 and ``ENTRY`` 0 after it, and a frame offered after the restart.
 
 Loopback
 --------
