@@ -710,7 +710,9 @@ every settled candidate that would end its list cycle or its list. So an entry
 cut short by the cycle end, or a switch just after an old event, fires in time
 order, at most one event per cycle. When an entry fires, the next entry is
 fetched and its end computed. A cycle start or switch loads entry 0's end,
-which was computed ahead, and restarts the cycle adder.
+which was computed ahead, and restarts the cycle adder. A switch or restart
+clears hold before entry 0's operation applies, so a SetGateStates entry 0
+leaves hold low there, while at an ordinary cycle start it keeps hold as it was.
 
 Each compare takes the seconds modulo 2^32. With equal seconds the
 nanoseconds decide, and otherwise the sign bit of the 32-bit seconds

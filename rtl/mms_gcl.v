@@ -330,6 +330,7 @@ module mms_gcl (
   wire gcl_fire_any = gcl_fire_switch || gcl_fire_cycle || gcl_fire_entry;
   wire gcl_restart_cycle = gcl_fire_switch || gcl_fire_cycle;
   wire gcl_fire_restart = gcl_fire_cycle && gcl_restart;
+  wire gcl_list_start = gcl_fire_switch || gcl_fire_restart;
 
   // A large step stays in force until the engine has caught up
   always @(posedge clk or negedge rst_n) begin
@@ -699,9 +700,11 @@ module mms_gcl (
       gcl_hold        <= 1'b0;
     end else if (gcl_fire_any) begin
       gcl_gate_states <= gcl_event_entry[ENTRY_OP_LSB-1:ENTRY_STATES_LSB];
+      // A switch or restart starts from hold low, so only a Set-And-Hold-MAC
+      // entry 0 raises it again.
       if (gcl_event_op == GCL_OP_SET_AND_HOLD) begin
         gcl_hold <= 1'b1;
-      end else if (gcl_event_op == GCL_OP_SET_AND_RELEASE) begin
+      end else if (gcl_event_op == GCL_OP_SET_AND_RELEASE || gcl_list_start) begin
         gcl_hold <= 1'b0;
       end
     end

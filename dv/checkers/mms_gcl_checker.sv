@@ -496,6 +496,16 @@ module mms_gcl_checker (
       idle
   ) || $past(
       fired && gcl_event_op == GCL_OP_SET_AND_RELEASE
+  ) || $past(
+      gcl_fire_switch || fire_restart
+  ));
+
+  // A switch or restart clears hold, and only its entry 0 can set it again
+  a_hold_at_list_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (gcl_fire_switch || fire_restart) && gcl_enable_s1 |=>
+      gcl_hold == $past(
+      gcl_event_op == GCL_OP_SET_AND_HOLD
   ));
 
   // Gate disabled, ADMIN_GATE_STATES two cycles later
