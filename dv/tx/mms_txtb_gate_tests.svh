@@ -125,6 +125,9 @@ always @(negedge clk) begin
     n = gate_edges + 1;
     gate_model.step(n, mms_txgate_model::to_ptp(gate_time_at(n)));
     gate_history[n] = gate_pack();
+    if (model != null && gate_model.applied.size() > 0 && gate_model.applied[$].apply_cycle == n
+        && (gate_model.applied[$].is_switch || gate_model.applied[$].is_restart))
+      model.list_start(gate_model.applied[$].op);
     if (gate_pin_changes.size() == 0 || gate_pin_changes[$].value !== gate_states) begin
       gate_pin_change_t change;
       change.cycle = n;
@@ -1324,6 +1327,186 @@ task automatic gate_test_hold_traffic();
   wait_sent();
 endtask
 
+// Hold at a switch of lists
+function automatic void switch_expect_hold(bit [31:0] value, bit hold, string what);
+  gate_check(value[TX_STATUS_HOLD] == hold, $sformatf(
+             "%s: STATUS 0x%08x at edge %0d, HOLD %0d expected", what, value, gate_access_edge, hold
+             ));
+endfunction
+
+// Line edges as the gate model counts them. The variable cycle lags gate_edges
+// + 1 by one, so an edge the monitor records as c is edge c + 1 here.
+function automatic longint unsigned switch_edge(longint line_edge);
+  return line_edge < 0 ? 0 : line_edge + 1;
+endfunction
+
+// Edge that took the W0 of the first mPacket of kind after edge from, 0 if none
+function automatic longint unsigned switch_start_after(kind_e kind, longint unsigned from);
+  foreach (u_monitor.start_taken[i])
+  if (u_monitor.start_kind[i] == kind && switch_edge(u_monitor.start_taken[i]) > from)
+    return switch_edge(u_monitor.start_taken[i]);
+  return 0;
+endfunction
+
+// A waiting preemptable mPacket taken at edge w0, released by hold falling in cycle l
+function automatic void switch_expect_release(longint unsigned w0, longint unsigned l, string what);
+  gate_check(w0 != 0, $sformatf("%s: the waiting preemptable mPacket started", what));
+  if (w0 == 0) return;
+  gate_check(w0 > l, $sformatf("%s: W0 taken at edge %0d, hold low from cycle %0d", what, w0, l));
+  gate_figure("release_to_preemptable_w0", longint'(w0) - longint'(l), "4 cycles (RELEASE_ADVANCE)",
+              w0 == l + 4);
+endfunction
+
+// A list whose hold is high or low (+old_hold=1 or 0) is followed by one whose
+// entry 0 has op +entry_op=N. At 10 Gb/s a preemptable frame that waits for
+// hold is taken exactly 4 cycles after hold falls, and one offered while hold
+// is low goes out as on a quiet line.
+task automatic gate_test_switch_hold();
+  int entry_op = 0;
+  int old_hold = 1;
+  bit [1:0] next_op;
+  bit new_hold;
+  longint unsigned start;
+  longint unsigned t;
+  longint unsigned release_cycle;
+  longint rule_edge;
+  txtb_frame frame;
+  bit [31:0] value;
+  string what;
+  void'($value$plusargs("entry_op=%d", entry_op));
+  void'($value$plusargs("old_hold=%d", old_hold));
+  next_op = entry_op == 1 ? 2'd2 : 2'd0;
+  new_hold = entry_op == 1;
+  what = $sformatf("switch with hold %0d to entry 0 op %0d", old_hold, entry_op);
+  set_state_op(8'h11, old_hold ? 1 : 2);
+  set_state_op(8'h22, entry_op);
+  set_state_op(8'h44, next_op);
+  gate_set_time(64'd1_000_000_000 * 64'd5_200 + gate_range(0, 999_000_000));
+  gate_write(TX_REG_CTRL, 32'h0000_0007);
+  gate_enable_settled(8'h80);
+
+  // List A of one entry
+  gate_write_entry(0, old_hold ? 2'd1 : 2'd2, 8'h11, 20_000);
+  gate_write_config(gate_now() + 3_000, 20_000, 1);
+  gate_commit(start);
+  gate_wait_switch(start);
+  gate_wait(100);
+  gate_status(value);
+  switch_expect_hold(value, old_hold, $sformatf("%s, list A", what));
+
+  // A frame that waits for hold, or one offered after the switch
+  frame = new_frame(PRE, 200);
+  if (old_hold) send(frame);
+
+  // List B, SetGateStates throughout unless entry 0 holds
+  gate_write_entry(0, 2'(entry_op), 8'h22, 6_000);
+  gate_write_entry(1, next_op, 8'h44, 6_000);
+  gate_write_config(gate_now() + 6_000, 12_000, 2);
+  gate_commit(start);
+  t = gate_edge_of(start, gate_edges);
+  $display("%s: list B switches in cycle t = %0d", what, t);
+  if (!old_hold) begin
+    frame.not_before = t + 3 + 30;
+    send(frame);
+  end
+  gate_wait_until_edge(t - 12);
+  gate_status(value);
+  switch_expect_hold(value, old_hold, $sformatf("%s, before the switch", what));
+  gate_wait_until_edge(t + 3 + 10);
+  gate_status(value);
+  switch_expect_hold(value, new_hold, $sformatf("%s, after the switch", what));
+  gate_check(value[13:9] == 0, $sformatf("%s: STATUS.ENTRY 0 after the switch", what));
+
+  // Hold falls at the switch, at the release of entry 1, or not at all
+  release_cycle = t + 3;
+  if (entry_op == 1) release_cycle = gate_edge_of(start + 6_000, t) + 3;
+  gate_wait_until_edge(release_cycle + 200);
+  wait_cycles(LAG + 60);
+  gate_status(value);
+  switch_expect_hold(value, 0, $sformatf("%s, later", what));
+  rule_edge = frame.taken(frame.beats() < 8 ? frame.beats() - 1 : 7);
+  if (switch_edge(rule_edge) + 2 > release_cycle) begin
+    gate_check(frame.w0_taken == rule_edge + 6, $sformatf(
+               "%s: W0 taken at edge %0d, start rule met at edge %0d, e + 6 expected",
+               what,
+               frame.w0_taken,
+               rule_edge
+               ));
+  end else switch_expect_release(switch_edge(frame.w0_taken), release_cycle, what);
+  gate_finish_model();
+  gate_expect_counter(TX_CNT_HOLD, gate_model.hold_rises, "HOLD counts every rise of hold");
+endtask
+
+// A preemptable frame broken for hold waits between fragments when a list
+// whose entry 0 is SetGateStates switches in. Its continuation is taken 4
+// cycles after the switch shows.
+task automatic gate_test_switch_mid_frame();
+  longint unsigned start;
+  longint unsigned hold_time;
+  longint unsigned hold_cycle;
+  longint unsigned t;
+  longint unsigned continuation;
+  txtb_frame frame;
+  bit [31:0] value;
+  set_state_op(8'h11, 2);
+  set_state_op(8'h12, 1);
+  set_state_op(8'h22, 0);
+  set_state_op(8'h44, 0);
+  gate_set_time(64'd1_000_000_000 * 64'd5_300 + gate_range(0, 999_000_000));
+  gate_write(TX_REG_CTRL, 32'h0000_0007);
+  gate_enable_settled(8'h80);
+
+  // List A releases and then holds for the rest of a long cycle
+  gate_write_entry(0, 2'd2, 8'h11, 20_000);
+  gate_write_entry(1, 2'd1, 8'h12, 180_000);
+  gate_write_config(gate_now() + 3_000, 200_000, 2);
+  gate_commit(start);
+  gate_wait_switch(start);
+  gate_wait(100);
+  hold_time  = start + 20_000;
+  hold_cycle = gate_edge_of(hold_time, gate_edges) + 3;
+
+  // List B switches in 3,000 ns after hold rises, SetGateStates throughout
+  gate_write_entry(0, 2'd0, 8'h22, 6_000);
+  gate_write_entry(1, 2'd0, 8'h44, 6_000);
+  gate_write_config(hold_time + 3_000, 12_000, 2);
+  gate_commit(start);
+  t = gate_edge_of(start, gate_edges);
+
+  // A 1,500-octet frame is on the line when hold rises
+  frame = new_frame(PRE, 1500);
+  frame.not_before = hold_cycle - 150;
+  send(frame);
+  gate_wait_until_edge(t - 12);
+  gate_status(value);
+  switch_expect_hold(value, 1, "mid-frame switch, before it");
+  gate_wait_until_edge(t + 3 + 10);
+  gate_status(value);
+  switch_expect_hold(value, 0, "mid-frame switch, after it");
+  gate_wait_until_edge(t + 300);
+  wait_cycles(LAG + 60);
+
+  gate_check(frame.w0_taken > 0 && switch_edge(frame.w0_taken) < hold_cycle, $sformatf(
+             "mid-frame switch: frame started at edge %0d, before hold rose in cycle %0d",
+             switch_edge(
+                 frame.w0_taken
+             ),
+             hold_cycle
+             ));
+  gate_check(model.breaks == 1, $sformatf("mid-frame switch: %0d breaks, 1 expected", model.breaks
+             ));
+  continuation = switch_start_after(K_C, hold_cycle);
+  gate_check(continuation == 0 || continuation > t, $sformatf(
+             "mid-frame switch: continuation taken at edge %0d, before the switch in cycle %0d",
+             continuation,
+             t
+             ));
+  continuation = switch_start_after(K_C, t);
+  switch_expect_release(continuation, t + 3, "mid-frame switch, continuation");
+  gate_finish_model();
+  gate_expect_counter(TX_CNT_HOLD, gate_model.hold_rises, "HOLD counts every rise of hold");
+endtask
+
 // Steps of ptp_time back and forward, small ones and time jumps, on a running list
 task automatic gate_test_jumps();
   longint unsigned start;
@@ -1390,6 +1573,9 @@ task automatic run_gate_test(input string name);
     "gate_jump_reset": gate_test_jump_reset();
     "gate_jump_wrap": gate_test_jump_wrap();
     "gate_hold_traffic": gate_test_hold_traffic();
+    "gate_switch_hold": gate_test_switch_hold();
+    "gate_switch_mid_frame": gate_test_switch_mid_frame();
+    "gate_jump_restart_hold": gate_test_jump_restart_hold();
     "registers": gate_test_registers();
     "counter_clear": gate_test_counter_clear();
     "reset_traffic": gate_test_reset();
@@ -1400,5 +1586,7 @@ task automatic run_gate_test(input string name);
   passed += gate_passed;
 
   // The bench model is not told of the lists here, so its counter and STATUS checks are skipped
-  if (!(name inside {"reset_traffic", "gate_hold_traffic", "gate_jump_traffic"})) end_test();
+  if (!(name inside {"reset_traffic", "gate_hold_traffic", "gate_jump_traffic", "gate_switch_hold",
+                     "gate_switch_mid_frame", "gate_jump_restart_hold"}))
+    end_test();
 endtask

@@ -1069,6 +1069,69 @@ task automatic gate_test_jump_traffic();
   wait_sent();
 endtask
 
+// A jump while entry 1 holds, on a list whose entry 0 is SetGateStates. Hold
+// is low from j + 3 and stays low at the restart, so a preemptable frame
+// offered after the restart goes out as on a quiet line. ADMIN_GATE_STATES
+// stands for a release, as in the traffic test above.
+task automatic gate_test_jump_restart_hold();
+  longint unsigned start;
+  longint unsigned n;
+  longint unsigned restart;
+  longint unsigned t;
+  longint rule_edge;
+  txtb_frame frame;
+  bit [31:0] value;
+  set_state_op(8'h95, 2);
+  set_state_op(8'h21, 0);
+  set_state_op(8'h22, 1);
+  gate_set_time(64'd1_000_000_000 * 64'd6_300 + gate_range(0, 999_000_000));
+  gate_write(TX_REG_CTRL, 32'h0000_0007);
+  gate_enable_settled(8'h95);
+  gate_write_entry(0, 2'd0, 8'h21, 4_000);
+  gate_write_entry(1, 2'd1, 8'h22, 6_000);
+  jump_run_list(gate_now() + 3_000, 10_000, 2, start);
+
+  // Into entry 1 of the second list cycle, hold high
+  gate_wait_until_edge(gate_edge_of(start + 15_000, gate_edges));
+  gate_status(value);
+  switch_expect_hold(value, 1, "restart, entry 1 before the jump");
+
+  // Back by 5,000 ns: stopped with hold low, restart at the next list cycle
+  n = gate_edges + 4;
+  jump_by(n, -5_000);
+  gate_wait_until_edge(n + 3 + 10);
+  gate_status(value);
+  switch_expect_hold(value, 0, "restart, stopped by the jump");
+  gate_check(value[TX_STATUS_RESTART], "restart: STATUS.RESTART after the jump");
+  restart = gate_model.restart_time;
+  jump_check_time(restart, jump_hand_restart(
+                  gate_model.oper_base, 10_000, gate_model.jumps[$].now_ns),
+                  "restart: model restart time");
+  t = gate_edge_of(restart, n);
+  frame = new_frame(PRE, 200);
+  frame.not_before = t + 3 + 30;
+  send(frame);
+
+  // Entry 0 again, SetGateStates, with hold low
+  gate_wait_until_edge(t + 3 + 10);
+  gate_status(value);
+  switch_expect_hold(value, 0, "restart, entry 0 after the restart");
+  gate_check(!value[TX_STATUS_RESTART] && value[13:9] == 0, $sformatf(
+             "restart: STATUS 0x%08x after the restart, RESTART 0 and ENTRY 0 expected", value));
+  gate_check(gate_pin_at(t + 3) == 8'h21, $sformatf(
+             "restart: gate_states 0x%02x in cycle t + 3, 0x21 expected", gate_pin_at(t + 3)));
+  gate_wait_until_edge(t + 3 + 400);
+  wait_cycles(LAG + 60);
+  rule_edge = frame.taken(frame.beats() < 8 ? frame.beats() - 1 : 7);
+  gate_check(rule_edge > 0 && frame.w0_taken == rule_edge + 6, $sformatf(
+             "restart: W0 taken at edge %0d, start rule met at edge %0d, e + 6 expected",
+             frame.w0_taken,
+             rule_edge
+             ));
+  jump_finish();
+  wait_sent();
+endtask
+
 // A restart or switch time passed through small steps forward before it is
 // known takes effect once both are known: the restart alone by cycle j + 99,
 // with a commit pending the earlier of the two by j + 190

@@ -38,6 +38,7 @@ class mms_txgate_model;
     bit is_switch;
     bit is_restart;
     int index;
+    bit [1:0] op;
     bit [7:0] states;
     bit hold;
   } applied_t;
@@ -488,7 +489,10 @@ class mms_txgate_model;
       longint unsigned trigger = item.ready_cycle - EVENT_LATENCY;
       bit old_hold = hold;
       gate_states = item.states;
-      if (item.op == 2'd1) hold = 1;
+
+      // A switch or restart clears hold, and only Set-And-Hold-MAC sets it again
+      if (item.is_switch || item.is_restart) hold = item.op == 2'd1;
+      else if (item.op == 2'd1) hold = 1;
       else if (item.op == 2'd2) hold = 0;
       entry = item.index;
       if (item.is_switch) begin
@@ -509,6 +513,7 @@ class mms_txgate_model;
       record.is_switch = item.is_switch;
       record.is_restart = item.is_restart;
       record.index = item.index;
+      record.op = item.op;
       record.states = item.states;
       record.hold = hold;
       applied.push_back(record);

@@ -200,6 +200,15 @@ package mms_txtb_model_pkg;
       hold_known = 1;
     endfunction
 
+    // A switch or restart of the gate list shows on the next sample
+    bit list_start_seen;
+    int list_start_op;
+
+    function void list_start(int op);
+      list_start_seen = 1;
+      list_start_op   = op;
+    endfunction
+
     function void commit_refused(longint cycle);
       refused_edges.push_back(cycle);
     endfunction
@@ -262,10 +271,13 @@ package mms_txtb_model_pkg;
       if (reset) begin
         regs_now = reset_regs();
         hold_now = 0;
+      end else if (list_start_seen) begin
+        hold_now = regs_now.gate_en && list_start_op == 1;
       end else if (gates != gates_prev) begin
         if (regs_now.gate_en && state_op[gates] == 1) hold_now = 1;
         if (state_op[gates] == 2) hold_now = 0;
       end
+      list_start_seen = 0;
       if (!regs_now.gate_en) hold_now = 0;
       gates_prev = gates;
       regs_ring[i] = regs_now;
