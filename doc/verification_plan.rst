@@ -1405,8 +1405,8 @@ both blocks of the loopback and system benches.
      - 25
      - tready against room and descriptors, no store into a full buffer, commits in order and contiguous, readers inside the queue, release only when both are past, read slots alternate, GenSeqNum against a shadow count, untagged frames with sequence 0, one outcome and one counted frame per last beat
    * - ``mms_frer_rep_checker``
-     - 28
-     - the AXI4-Stream rules on its output, keep on middle and last beats, zero lanes past the keep of a last beat, the length only on the first beat and equal to the beats, the abort bit only on a closing beat, no gap in a frame, entry to discard mode exactly when due against the ``STALL_CYCLES`` that the entry decision used, skips only in discard mode or in the bounded walk after it with nothing read or sent, leaving only at a frame boundary, reads only in its slot and within room, FIFO and queue bounds
+     - 29
+     - the AXI4-Stream rules on its output, keep on middle and last beats, zero lanes past the keep of a last beat, the length only on the first beat and equal to the beats, the abort bit only on a closing beat, no gap in a frame, entry to discard mode exactly when due against the ``STALL_CYCLES`` that the entry decision used, skips only in discard mode or in the bounded walk after it with nothing read or sent, leaving only at a frame boundary and at the first one with ``tready`` high, reads only in its slot and within room, FIFO and queue bounds
    * - ``mms_frer_send_checker`` (send buffer and both egresses, bound to the top level)
      - 6
      - against a reference of the committed frames and held beats: no write into a beat of a committed frame before its release, each commit's start and length, each egress's buffer reads in the commit order of its mask with their flags, slots and landed data, and every octet of every frame on ``m_a`` and ``m_b``, the R-TAG included. An egress is no longer checked once it has entered discard mode.

@@ -191,6 +191,10 @@ module mms_frer_rep_checker (
       m_tready && !m_tvalid
   ) && !frame_open);
 
+  a_leave_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      discard_mode && !m_tvalid && m_tready && !frame_open |=> !discard_mode);
+
   a_skip_in_discard :
   assert property (@(posedge clk) disable iff (!rst_n) cnt_skipped |-> discard_mode || $past(
       discard_mode || rep_flush_q
