@@ -224,7 +224,6 @@ module mms_asm (
   reg asm_track_s4;
 
   wire pack_cut_s4;
-  wire pack_cut_old_s4;
   wire pack_short_s4;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the bound checker only
@@ -265,6 +264,7 @@ module mms_asm (
   wire asm_end_final_s4 = !asm_end_bad_s4 && (asm_verdict_s4 == VERDICT_FINAL);
   wire asm_zero_start_s4 = asm_start_event_s4 && asm_is_start_s4 && !asm_word_s4;
   wire pack_append_s4 = asm_word_s4 && asm_tracked_open_s4;
+  wire pack_end_s4 = asm_end_s4 && asm_tracked_open_s4;
   wire pack_final_s4 = asm_end_s4 && asm_tracked_open_s4 && asm_end_final_s4 && !asm_zero_start_s4;
   wire pack_end_close_s4 = asm_end_s4 && asm_tracked_open_s4 && (asm_end_bad_s4 || (asm_end_final_s4 && asm_zero_start_s4));
   reg [STATUS_W-1:0] pack_end_status_s4;
@@ -349,11 +349,11 @@ module mms_asm (
       .pack_append_s4      (pack_append_s4),
       .pack_data_s4        (asm_data_s4),
       .pack_bytes_s4       (asm_bytes_s4),
+      .pack_end_s4         (pack_end_s4),
       .pack_final_s4       (pack_final_s4),
       .pack_end_close_s4   (pack_end_close_s4),
       .pack_end_status_s4  (pack_end_status_s4),
       .pack_cut_s4         (pack_cut_s4),
-      .pack_cut_old_s4     (pack_cut_old_s4),
       .pack_short_s4       (pack_short_s4),
       .pack_empty_s4       (pack_empty_s4),
       .pack_hold_valid_s4  (pack_hold_valid_s4),
@@ -366,25 +366,18 @@ module mms_asm (
   );
 
   // Counter events. A close of the frame in hand and the end of a zero-data
-  // SMD-S can both be runts in one cycle, and two cuts can meet when the
-  // maximum is below 8, so those two counters queue a second event.
-  wire asm_close_counts_s4 = pack_close_s4 && !pack_cut_old_s4;
+  // SMD-S can both be runts in one cycle, so the runt counter queues a second
+  // event.
   wire asm_end_counts_s4 = pack_end_close_s4 && !pack_cut_s4;
-  wire [STATUS_W-1:0] asm_close_status_s4 = asm_close_counts_s4 ? pack_close_status_s4 : STATUS_NONE;
+  wire [STATUS_W-1:0] asm_close_status_s4 = pack_close_s4 ? pack_close_status_s4 : STATUS_NONE;
   wire [STATUS_W-1:0] asm_end_status_s4 = asm_end_counts_s4 ? pack_end_status_s4 : STATUS_NONE;
 
   wire asm_runt_close_s4 = asm_close_status_s4[ST_RUNT];
   wire asm_runt_end_s4 = asm_end_status_s4[ST_RUNT];
-  wire asm_oversize_close_s4 = pack_close_s4 && pack_cut_old_s4;
-  wire asm_oversize_cut_s4 = pack_cut_s4;
 
   reg [EVENT_COUNT_W-1:0] asm_runt_queue_s4;
-  reg [EVENT_COUNT_W-1:0] asm_oversize_queue_s4;
   wire [EVENT_COUNT_W-1:0] asm_runt_total_s4 = asm_runt_queue_s4 + {{(EVENT_COUNT_W - 1) {1'b0}}, asm_runt_close_s4} +
       {{(EVENT_COUNT_W - 1) {1'b0}}, asm_runt_end_s4};
-  wire [EVENT_COUNT_W-1:0] asm_oversize_total_s4 = asm_oversize_queue_s4 +
-      {{(EVENT_COUNT_W - 1) {1'b0}}, asm_oversize_close_s4} +
-      {{(EVENT_COUNT_W - 1) {1'b0}}, asm_oversize_cut_s4};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -400,12 +393,11 @@ module mms_asm (
       asm_cnt_asm_ok <= 1'b0;
       asm_cnt_frag_rx <= 1'b0;
       asm_runt_queue_s4 <= EVENT_NONE;
-      asm_oversize_queue_s4 <= EVENT_NONE;
     end else begin
       asm_cnt_good <= asm_close_status_s4[ST_GOOD];
       asm_cnt_fcs_err <= asm_end_status_s4[ST_FCS_ERR];
       asm_cnt_runt <= asm_runt_total_s4 != EVENT_NONE;
-      asm_cnt_oversize <= asm_oversize_total_s4 != EVENT_NONE;
+      asm_cnt_oversize <= pack_cut_s4;
       asm_cnt_phy_err <= asm_end_status_s4[ST_PHY_ERR];
       asm_cnt_unconfirmed <= asm_close_status_s4[ST_UNCONFIRMED];
       asm_cnt_timeout <= asm_timed_timeout_s4;
@@ -414,8 +406,6 @@ module mms_asm (
       asm_cnt_asm_ok <= asm_close_status_s4[ST_GOOD] && asm_had_continuation_s4;
       asm_cnt_frag_rx <= asm_start_event_s4 && !asm_is_start_s4;
       asm_runt_queue_s4 <= (asm_runt_total_s4 != EVENT_NONE) ? asm_runt_total_s4 - EVENT_ONE : EVENT_NONE;
-      asm_oversize_queue_s4 <= (asm_oversize_total_s4 != EVENT_NONE) ? asm_oversize_total_s4 - EVENT_ONE :
-          EVENT_NONE;
     end
   end
 

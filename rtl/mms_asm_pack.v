@@ -16,13 +16,13 @@ module mms_asm_pack (
     input  wire        pack_append_s4,
     input  wire [31:0] pack_data_s4,
     input  wire [ 2:0] pack_bytes_s4,
-    // end of the word's fragment: final (hold for pending) or close
+    // end of the word's fragment, then final (hold for pending) or close
+    input  wire        pack_end_s4,
     input  wire        pack_final_s4,
     input  wire        pack_end_close_s4,
     input  wire [ 7:0] pack_end_status_s4,
     // results
     output wire        pack_cut_s4,
-    output wire        pack_cut_old_s4,
     output wire        pack_short_s4,
     output wire        pack_empty_s4,
     output wire [ 1:0] pack_hold_valid_s4,
@@ -102,20 +102,18 @@ module mms_asm_pack (
   wire pack_hold0_valid_s4 = hold0_s4[ITEM_VALID];
   wire pack_hold1_valid_s4 = hold1_s4[ITEM_VALID];
 
-  // Close of the frame in hand
+  // Close of the frame in hand. Its residue passed the length check at its
+  // fragment's end, so the close status always stands.
   wire pack_old_residue_s4 = pack_close_s4 && (pack_residue_count_s4 != {OFFSET_W{1'b0}});
   wire pack_left_zero_s4 = pack_left_s4 == {LEFT_W{1'b0}};
   wire pack_left_one_s4 = pack_left_s4 == {{(LEFT_W - 1) {1'b0}}, 1'b1};
   wire [LEFT_W-1:0] pack_left_less_s4 = pack_left_s4 - 1'b1;
-  wire pack_old_cut_s4 = pack_old_residue_s4 && pack_left_zero_s4 &&
-      (pack_residue_count_s4 > pack_allow_s4);
 
   // Room of a new frame, the maximum minus the FCS
   wire [LEFT_W-1:0] pack_open_left_s4 = pack_open_room_s4[MAX_LEN_W-1:OFFSET_W];
   wire pack_open_zero_s4 = pack_open_left_s4 == {LEFT_W{1'b0}};
   wire pack_open_one_s4 = pack_open_left_s4 == {{(LEFT_W - 1) {1'b0}}, 1'b1};
   wire [LEFT_W-1:0] pack_open_less_s4 = pack_open_left_s4 - 1'b1;
-  wire [STATUS_W-1:0] pack_old_status_s4 = pack_old_cut_s4 ? STATUS_OVERSIZE : pack_close_status_s4;
   wire [ITEM_W-1:0] pack_old_item_s4 = make_item(
       pack_old_residue_s4,
       1'b0,
@@ -123,7 +121,7 @@ module mms_asm_pack (
       keep_of(
           {1'b0, pack_residue_count_s4}
       ),
-      pack_old_status_s4,
+      pack_close_status_s4,
       {
         {OCTET_W{1'b0}}, pack_residue_data_s4
       },
@@ -176,13 +174,17 @@ module mms_asm_pack (
   wire pack_word_cut_s4 = pack_word_beat_s4 && pack_context_zero_s4;
   wire pack_after_zero_s4 = pack_word_beat_s4 ? pack_context_one_s4 : pack_context_zero_s4;
 
-  // End of fragment
+  // End of fragment. The partial beat is checked at every fragment end, a
+  // non-final one included, because a residue carried past the room would
+  // otherwise leave in a cut beat that holds octets of the next fragment.
+  wire pack_end_effective_s4 = pack_end_s4 && !pack_word_cut_s4;
   wire pack_final_effective_s4 = pack_final_s4 && !pack_word_cut_s4;
   wire pack_close_effective_s4 = pack_end_close_s4 && !pack_word_cut_s4;
-  wire pack_flush_beat_s4 = (pack_final_effective_s4 || pack_close_effective_s4) &&
-      (pack_remainder_count_s4 != {OFFSET_W{1'b0}});
-  wire pack_flush_cut_s4 = pack_flush_beat_s4 && pack_after_zero_s4 &&
+  wire pack_flush_cut_s4 = pack_end_effective_s4 && pack_after_zero_s4 &&
       (pack_remainder_count_s4 > pack_context_allow_s4);
+  wire pack_flush_beat_s4 = pack_flush_cut_s4 ||
+      ((pack_final_effective_s4 || pack_close_effective_s4) &&
+       (pack_remainder_count_s4 != {OFFSET_W{1'b0}}));
   wire pack_flush_last_s4 = pack_flush_cut_s4 || pack_close_effective_s4;
   wire [STATUS_W-1:0] pack_flush_status_s4 = pack_flush_cut_s4 ? STATUS_OVERSIZE :
       (pack_close_effective_s4 ? pack_end_status_s4 : {STATUS_W{1'b0}});
@@ -351,7 +353,6 @@ module mms_asm_pack (
   end
 
   assign pack_cut_s4 = pack_word_cut_s4 || pack_flush_cut_s4;
-  assign pack_cut_old_s4 = pack_old_cut_s4;
   assign pack_short_s4 = pack_octets_s4 < MIN_DATA_LEN[LEN_W-1:0];
   assign pack_empty_s4 = !pack_tail_s4 && (pack_residue_count_s4 == {OFFSET_W{1'b0}});
   assign pack_hold_valid_s4 = {pack_hold1_valid_s4, pack_hold0_valid_s4};

@@ -554,6 +554,12 @@ module mms_asm_pack_checker (
       {2'b00, pack_left_s4, 2'b00} + pack_octets_s4 - 16'(pack_residue_count_s4) ==
       {2'b00, room_q[13:2], 2'b00});
 
+  // A residue kept up to a close lies inside the room
+  a_residue_in_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pack_close_s4 && (pack_residue_count_s4 != 2'd0) |->
+      (pack_left_s4 != '0) || (pack_residue_count_s4 <= pack_allow_s4));
+
 endmodule
 /* verilator lint_on DECLFILENAME */
 

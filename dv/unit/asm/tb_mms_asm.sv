@@ -278,6 +278,7 @@ module tb_mms_asm;
   // Predictions
   int                  expected_counts [   C_NUM];
   bit           [ 7:0] closes          [       $];
+  int                  close_lengths   [       $];
   frame_t              expected        [       $];
   bit                  rule_seen       [RULE_NUM];
 
@@ -309,6 +310,7 @@ module tb_mms_asm;
     resume_live = int'(RESUME_TIMEOUT_RESET);
     foreach (expected_counts[i]) expected_counts[i] = 0;
     closes.delete();
+    close_lengths.delete();
     expected.delete();
   endfunction
 
@@ -350,18 +352,13 @@ module tb_mms_asm;
     return frame_octets.size() + 4 < C99_MIN_FRAME_LEN;
   endfunction
 
-  // Close the frame in hand and go idle. A partial last beat meets the length
-  // check only now, and oversize then replaces the close status.
+  // Close the frame in hand and go idle
   function automatic void close_frame(input bit [7:0] how, input bit resume_expired);
     frame_t       frame;
     bit     [7:0] status;
     int           length;
     status = how;
     length = frame_octets.size();
-    if (length % 4 != 0 && length + 4 > frame_max) begin
-      rule_seen[RULE_LAST_BEAT_CUT] = 1;
-      status = S_OVS;
-    end
 
     if (status[ST_GOOD]) expected_counts[C_GOOD]++;
     if (status[ST_GOOD] && frame_continued) expected_counts[C_ASM_OK]++;
@@ -374,6 +371,7 @@ module tb_mms_asm;
     if (resume_expired) expected_counts[C_TIMEOUT]++;
 
     closes.push_back(status);
+    close_lengths.push_back(length);
     if (length > 0) begin
       frame.data = frame_octets;
       frame.ts = frame_ts;
@@ -485,7 +483,13 @@ module tb_mms_asm;
     broken = s.err || (s.verdict == VERDICT_BAD);
     case (role)
       ROLE_APPEND: begin
-        if (broken) begin
+        if (frame_octets.size() % 4 != 0 && frame_octets.size() + 4 > frame_max) begin
+          // The partial last beat counts at the fragment's end, whatever the
+          // verdict, and the end then follows the discarding rows
+          rule_seen[RULE_LAST_BEAT_CUT] = 1;
+          close_frame(S_OVS, 0);
+          if (!broken && s.verdict != VERDICT_FINAL) assembly = ASSEMBLY_DISCARDING;
+        end else if (broken) begin
           rule_seen[RULE_OPEN_BROKEN] = 1;
           status = 0;
           status[ST_FCS_ERR] = (s.verdict == VERDICT_BAD);
@@ -493,11 +497,7 @@ module tb_mms_asm;
           close_frame(status, 0);
         end else if (s.verdict == VERDICT_FINAL) begin
           rule_seen[RULE_OPEN_FINAL] = 1;
-          if (frame_octets.size() % 4 != 0 && frame_octets.size() + 4 > frame_max) begin
-            // The partial last beat counts at the fragment's end, so the cut
-            // comes before pending and the final verdict then ends discarding
-            close_frame(S_OVS, 0);
-          end else if (role_start && !role_data) begin
+          if (role_start && !role_data) begin
             rule_seen[RULE_EMPTY_START] = 1;
             release_frame();
           end else begin
@@ -823,6 +823,7 @@ module tb_mms_asm;
   op_t ops[$];
   bit [7:0] hand_closes[$];
   bit hand_closes_set;
+  int hand_lengths[$];
   int hand_counts[$];
 
   function automatic void add_op(input int kind, input int frame, input int frag, input int length,
@@ -1110,6 +1111,10 @@ module tb_mms_asm;
     hand_closes_set = 1;
   endfunction
 
+  function automatic void expect_lengths(input int lengths[$]);
+    hand_lengths = lengths;
+  endfunction
+
   function automatic void expect_count(input int index, input int value);
     hand_counts.push_back(index);
     hand_counts.push_back(value);
@@ -1124,6 +1129,19 @@ module tb_mms_asm;
         foreach (hand_closes[i])
         if (hand_closes[i] != closes[i])
           fail($sformatf("close %0d has status %h, case expects %h", i, closes[i], hand_closes[i]));
+    end
+    if (hand_lengths.size() != 0) begin
+      if (hand_lengths.size() != close_lengths.size())
+        fail($sformatf(
+             "model closed %0d frames, case expects %0d lengths",
+             close_lengths.size(),
+             hand_lengths.size()
+             ));
+      else
+        foreach (hand_lengths[i])
+        if (hand_lengths[i] != close_lengths[i])
+          fail($sformatf(
+               "close %0d has %0d octets, case expects %0d", i, close_lengths[i], hand_lengths[i]));
     end
     for (int i = 0; i + 1 < hand_counts.size(); i += 2)
     if (expected_counts[hand_counts[i]] != hand_counts[i+1])
@@ -1145,6 +1163,7 @@ module tb_mms_asm;
     ops.delete();
     hand_closes.delete();
     hand_closes_set = 0;
+    hand_lengths.delete();
     hand_counts.delete();
     gen_defaults();
   endfunction
@@ -1545,8 +1564,10 @@ module tb_mms_asm;
     for (int i = 0; i < 100; i++) send_start(2'(i), 60, VERDICT_FINAL);
   endfunction
 
-  // Length check on a partial last beat at early closes, and a cut inside an
-  // SMD-S that ends bad
+  // A partial last beat past the maximum at a non-final end, with the frame
+  // closed later by an SMD-S or the resume timeout, and a cut inside an SMD-S
+  // that ends bad. The cut happens at the fragment's end, so the timeout meets
+  // discarding and is not counted.
   function automatic void test_length_closes();
     name_test("length_closes");
     set_regs(1, 128, g_cw, g_rt);
@@ -1562,16 +1583,16 @@ module tb_mms_asm;
     set_regs(1, int'(MAX_LEN_RESET), int'(CONFIRM_WAIT_RESET), int'(RESUME_TIMEOUT_RESET));
     push_idle(4);
     expect_closes('{S_OVS, S_GOOD, S_OVS, S_OVS});
+    expect_lengths('{125, 70, 128, 125});
     expect_count(C_FRAG_RX, 1);
     expect_count(C_SMD_ERR, 1);
-    expect_count(C_TIMEOUT, 1);
+    expect_count(C_TIMEOUT, 0);
     expect_count(C_ASM_ERR, 0);
     expect_count(C_OVERSIZE, 3);
   endfunction
 
-  // A final verdict leaves the frame pending even when its partial last beat
-  // is past the maximum. The continuation that follows then closes it, so it
-  // does not count as an SMD-C in idle.
+  // A final verdict whose partial last beat is past the maximum cuts the frame
+  // and goes to idle, so the continuations that follow count as SMD-C in idle
   function automatic void test_final_past_max();
     name_test("final_past_max");
     set_regs(1, 128, g_cw, g_rt);
@@ -1585,6 +1606,40 @@ module tb_mms_asm;
     expect_count(C_FRAG_RX, 2);
     expect_count(C_SMD_ERR, 2);
     expect_count(C_OVERSIZE, 1);
+  endfunction
+
+  // A non-final fragment that ends with a partial beat past the maximum is cut
+  // there, and nothing of the next fragment may fill that beat
+  function automatic void test_cut_at_fragment_end();
+    name_test("cut_at_fragment_end");
+    set_regs(1, 124, g_cw, g_rt);
+    push_idle(4);
+    send_frame(0, '{60, 61, 100});
+    send_start(1, 70, VERDICT_FINAL);
+    set_regs(1, 125, g_cw, g_rt);
+    push_idle(4);
+    send_frame(2, '{60, 62, 100});
+    send_start(3, 70, VERDICT_FINAL);
+    set_regs(1, 126, g_cw, g_rt);
+    push_idle(4);
+    send_frame(0, '{60, 63, 100});
+    send_start(1, 70, VERDICT_FINAL);
+    // Middle fragments of 1 to 3 octets near the maximum
+    set_regs(1, 128, g_cw, g_rt);
+    push_idle(4);
+    send_frame(2, '{60, 63, 2, 50});
+    send_frame(3, '{60, 62, 1, 1, 1, 40});
+    send_frame(0, '{60, 61, 3, 3, 20});
+    send_start(1, 70, VERDICT_FINAL);
+    set_regs(1, int'(MAX_LEN_RESET), g_cw, g_rt);
+    push_idle(4);
+    expect_closes('{S_OVS, S_GOOD, S_OVS, S_GOOD, S_OVS, S_GOOD, S_OVS, S_OVS, S_OVS});
+    expect_lengths('{121, 70, 122, 70, 123, 70, 125, 125, 127});
+    expect_count(C_OVERSIZE, 6);
+    expect_count(C_GOOD, 3);
+    expect_count(C_FRAG_RX, 18);
+    expect_count(C_SMD_ERR, 0);
+    expect_count(C_ASM_ERR, 0);
   endfunction
 
   function automatic void test_wait_rules();
@@ -1725,7 +1780,7 @@ module tb_mms_asm;
     end
   endfunction
 
-  localparam int TEST_NUM = 23;
+  localparam int TEST_NUM = 24;
 
   function automatic void build_test(input int index);
     case (index)
@@ -1751,7 +1806,8 @@ module tb_mms_asm;
       19: test_random(200, 10, 0);
       20: test_length_closes();
       21: test_wait_rules();
-      default: test_final_past_max();
+      22: test_final_past_max();
+      default: test_cut_at_fragment_end();
     endcase
   endfunction
 
