@@ -751,7 +751,8 @@ module mms_asm_formal (
   wire lemma_open_octets = !(hand_tagged && (asm_state == ASM_OPEN)) ||
       ((octets == {10'd0, t_bytes_q}) && ({8'd0, position_residue} == octets_beaten) &&
        (dut.u_pack.pack_allow_s4 == room[1:0]) &&
-       ({2'd0, dut.u_pack.pack_left_s4, 2'd0} + octets_beaten == {11'd0, room[4:2], 2'd0}));
+       ({2'd0, dut.u_pack.pack_left_s4, 2'd0} + octets_beaten == {11'd0, room[4:2], 2'd0}) &&
+       (dut.asm_track_s4 || (octets <= {11'd0, room})));
   wire lemma_pending = !(hand_tagged && (asm_state == ASM_PENDING)) ||
       ((t_state_q == T_PENDING) && t_final_q && !t_no_good_q &&
        (t_frame_q == dut.asm_open_frame_s4) && (t_frag_q == dut.asm_next_frag_s4) &&
