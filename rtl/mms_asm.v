@@ -281,9 +281,11 @@ module mms_asm (
 
   // Waits and the enable act only between non-express mPackets. From a start
   // word until its header is classified the mPacket may be a continuation, so
-  // nothing is timed out then either.
+  // nothing is timed out then either. A line error closes a pending frame
+  // itself, so a pending expiry in the same cycle gives way to it. In the other
+  // states a line error changes nothing and must not hold an expiry off.
   wire asm_timed_ok_s4 = !asm_busy_s4 && !asm_header_hold_s4 && !asm_unclassified_s4 && !asm_sof_s4 &&
-      !asm_wait_restart_s4 && !asm_start_event_s4 && !asm_line_err_s4;
+      !asm_wait_restart_s4 && !asm_start_event_s4 && !(asm_in_pending_s4 && asm_line_err_s4);
   wire asm_timed_timeout_s4 = asm_timed_ok_s4 && asm_pre_en_s4 && asm_in_open_s4 && asm_resume_hit_s4;
   wire asm_timed_unconfirmed_s4 = asm_timed_ok_s4 && asm_in_pending_s4 &&
       (!asm_pre_en_s4 || (asm_confirm_first_s4 && asm_confirm_hit_s4));
