@@ -292,6 +292,21 @@ run alone (for example ``make test-top-preemption``).
        own mCRC counted as bad, and express and SMD-S mPackets of that size cut
        at ``MAX_LEN``
      - ``test-top-long-mpackets``
+   * - ``oversize_fragment_end``
+     - oversize cuts made by the partial beat at the end of a fragment (1 to 3
+       octets, small middle fragments, the SMD-S mPacket itself, a final
+       verdict), with the rest of the frame dropped, lost until the resume
+       timeout or followed by the next SMD-S, and a residue that stays within
+       the maximum and is carried on. Each case checks the cut frame's beats,
+       last ``tkeep``, status and octets, the counters and the next frame
+     - ``test-top-oversize-fragment-end-10g``, ``-2g5``
+   * - ``expiry_line_errors``
+     - the resume timeout of an open frame and the end of discarding reached
+       inside a run of at least 370 line-error words (the rest of an express
+       mPacket ended by an error character, data words, words ignored after an
+       alignment error, error characters), with the continuation right after
+       the run and a good frame after it
+     - ``test-top-expiry-line-errors-10g``, ``-5g``
    * - ``random``
      - random traffic of every class with bursts, lost fragments, faults and
        random ``tready``, at three rates
@@ -313,10 +328,11 @@ The model takes these readings where the interface specification leaves room.
 
 * An express mPacket with no data octet is never oversize, only runt (with
   FCS and PHY error as its verdict and tag say).
-* A preemptable frame's last partial beat is checked against ``MAX_LEN`` when
-  the frame closes, however it closes, and oversize then replaces the close
-  status. This follows the express rule that a frame whose length + 4 passes
-  the maximum is cut at its last beat.
+* The partial beat left at the end of any fragment, final or not, is checked
+  against ``MAX_LEN`` before the fragment's verdict acts. A cut there takes the
+  frame to discarding and the verdict then follows the discarding rows, so a
+  frame that closes later in another way never has a last beat past the
+  maximum, and a bad or error-tagged fragment gives oversize status alone.
 * A frame closed by the resume timeout counts in both ``PRE_TIMEOUT`` and
   ``ASM_ERR``, since the counters count frames by their status.
 * The wait counter restarts at the word that ends a non-express mPacket, and it

@@ -100,6 +100,7 @@ module mms_tb_axis_sink (
           if (status[5] && status != ST_TRUNC) violation("truncated with another status bit");
           for (int i = 0; i < 4; i++) if (tkeep[i]) current.data.push_back(tdata[8*i+:8]);
           current.status = status;
+          current.last_keep = tkeep;
           current.last_edge = edge_no;
           frames.push_back(current);
           current = null;

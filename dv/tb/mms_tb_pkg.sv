@@ -212,6 +212,7 @@ package mms_tb_pkg;
     longint unsigned first_edge;
     longint unsigned last_edge;
     int beats;
+    bit [3:0] last_keep;
     int max_gap;
     int body_gap;  // largest gap before any beat but the last
     bit check_data = 1;

@@ -18,6 +18,25 @@
     check_counters();
   endtask
 
+  task automatic set_max_len(int max_len);
+    wait_line_empty();
+    reg_write(A_MAX_LEN, max_len);
+    repeat (8) @(posedge clk);
+  endtask
+
+  // A wrong count is reported once, by the case that made it
+  task automatic check_case_counters();
+    check_counters();
+    foreach (expected_counters[i]) if (expected_counters[i] >= 0) expected_counters[i] = counters[i];
+  endtask
+
+  task automatic settle_pre();
+    wait_line_empty();
+    repeat (60) @(posedge clk);
+    while (!u_pre_sink.idle()) @(posedge clk);
+    repeat (40 * period + 40) @(posedge clk);
+  endtask
+
   task automatic send_express(int len, int gap = 0, bit mark = 0);
     mms_mpacket p = express(random_octets(len));
     send(p, gap, mark);
@@ -1837,6 +1856,8 @@
   endtask
 
   `include "mms_tb_campaign.svh"
+  `include "mms_tb_fragment_end.svh"
+  `include "mms_tb_expiry_line_errors.svh"
 
   task automatic run_test();
     case (test_name)
@@ -1857,6 +1878,8 @@
       "enables": test_enables();
       "counter_events": test_counter_events();
       "long_mpackets": test_long_mpackets();
+      "oversize_fragment_end": test_oversize_fragment_end();
+      "expiry_line_errors": test_expiry_line_errors();
       default: check(0, {"unknown test ", test_name});
     endcase
   endtask

@@ -906,7 +906,8 @@ package mms_model_pkg;
       state = AS_OPEN;
     endfunction
 
-    // Append fragment data. A full beat that passes the maximum cuts the frame.
+    // Append fragment data. A full beat that passes the maximum cuts the frame, and so
+    // does the partial beat left at the fragment's end, before the verdict acts.
     function void append(int data_len);
       for (int i = 0; i < data_len && state == AS_OPEN; i++) begin
         frame.data.push_back(octets[7+i]);
@@ -914,6 +915,11 @@ package mms_model_pkg;
           close_frame(ST_OVERSIZE);
           state = AS_DISCARD;
         end
+      end
+      if (state == AS_OPEN && frame.data.size() % 4 != 0 && frame.data.size() + 4 > frame_max)
+      begin
+        close_frame(ST_OVERSIZE);
+        state = AS_DISCARD;
       end
     endfunction
 
@@ -925,8 +931,6 @@ package mms_model_pkg;
       if (how == ST_GOOD || how == ST_UNCONF) begin
         if (length + 4 < 64) status = (how == ST_GOOD) ? ST_RUNT : (ST_UNCONF | ST_RUNT);
       end
-      // the last partial beat passes the maximum
-      if (how != ST_OVERSIZE && length % 4 != 0 && length + 4 > frame_max) status = ST_OVERSIZE;
       frame.status = status;
       frame.close_cycle = now;
       if (status & ST_GOOD) begin
