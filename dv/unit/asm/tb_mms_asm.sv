@@ -1564,10 +1564,10 @@ module tb_mms_asm;
     for (int i = 0; i < 100; i++) send_start(2'(i), 60, VERDICT_FINAL);
   endfunction
 
-  // A partial last beat past the maximum at a non-final end, with the frame
-  // closed later by an SMD-S or the resume timeout, and a cut inside an SMD-S
-  // that ends bad. The cut happens at the fragment's end, so the timeout meets
-  // discarding and is not counted.
+  // A partial last beat past the maximum at a non-final end, followed by an
+  // SMD-S or by the resume timeout, and a cut inside an SMD-S that ends bad.
+  // The frame is cut at the fragment's end, so the timeout meets discarding
+  // and is not counted in PRE_TIMEOUT.
   function automatic void test_length_closes();
     name_test("length_closes");
     set_regs(1, 128, g_cw, g_rt);
@@ -1639,6 +1639,37 @@ module tb_mms_asm;
     expect_count(C_GOOD, 3);
     expect_count(C_FRAG_RX, 18);
     expect_count(C_SMD_ERR, 0);
+    expect_count(C_ASM_ERR, 0);
+  endfunction
+
+  // A partial last beat past the maximum on a fragment that ends bad or with
+  // the error tag gives oversize alone and goes to idle. The same residue
+  // within the maximum keeps the FCS error.
+  function automatic void test_cut_at_broken_end();
+    name_test("cut_at_broken_end");
+    set_regs(1, 128, g_cw, g_rt);
+    push_idle(4);
+    send_start(0, 125, VERDICT_BAD);
+    send_cont(0, 0, 20, VERDICT_FINAL);
+    send_start(1, 60, VERDICT_NONFINAL);
+    send_cont(1, 0, 66, VERDICT_NONFINAL, 1);
+    send_cont(1, 1, 20, VERDICT_FINAL);
+    send_start(2, 60, VERDICT_NONFINAL);
+    send_cont(2, 0, 67, VERDICT_BAD, 1);
+    // Cut at a non-final end, then a matching SMD-C with the error tag
+    send_start(3, 125, VERDICT_NONFINAL);
+    send_cont(3, 0, 20, VERDICT_NONFINAL, 1);
+    send_cont(3, 1, 20, VERDICT_FINAL);
+    send_start(0, 121, VERDICT_BAD);
+    set_regs(1, int'(MAX_LEN_RESET), g_cw, g_rt);
+    push_idle(4);
+    expect_closes('{S_OVS, S_OVS, S_OVS, S_OVS, S_FCS});
+    expect_lengths('{125, 126, 127, 125, 121});
+    expect_count(C_OVERSIZE, 4);
+    expect_count(C_FCS, 1);
+    expect_count(C_PHY, 0);
+    expect_count(C_SMD_ERR, 3);
+    expect_count(C_FRAG_RX, 6);
     expect_count(C_ASM_ERR, 0);
   endfunction
 
@@ -1780,7 +1811,7 @@ module tb_mms_asm;
     end
   endfunction
 
-  localparam int TEST_NUM = 24;
+  localparam int TEST_NUM = 25;
 
   function automatic void build_test(input int index);
     case (index)
@@ -1807,7 +1838,8 @@ module tb_mms_asm;
       20: test_length_closes();
       21: test_wait_rules();
       22: test_final_past_max();
-      default: test_cut_at_fragment_end();
+      23: test_cut_at_fragment_end();
+      default: test_cut_at_broken_end();
     endcase
   endfunction
 
