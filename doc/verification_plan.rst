@@ -389,10 +389,10 @@ assertion fails the test.
 Formal proofs
 =============
 
-``make formal`` runs eight SymbiYosys jobs on mms_asm, eleven on the transmit
+``make formal`` runs ten SymbiYosys jobs on mms_asm, eleven on the transmit
 block and fifteen on the replication and elimination block, each property also written as a concurrent assertion in the bound
 checker. Every mms_asm property is proved without a bound. The k-induction jobs
-share 35 strengthening lemmas, which are proved with them, and the packer's
+share 38 strengthening lemmas, which are proved with them, and the packer's
 lemmas are also assertions of the packer's
 bound checker. The harness and its input assumptions are described beside it
 (``dv/formal/README.rst``).
@@ -433,10 +433,18 @@ bound checker. The harness and its input assumptions are described beside it
      - a pending frame closes within the smaller wait plus the 16-word margin
      - k-induction
      - unbounded (induction depth 3)
+   * - expiry
+     - open and discarding end within the resume timeout plus the 16-word margin, line errors included
+     - k-induction
+     - unbounded (induction depth 3)
    * - wrap
      - covers: a good six-fragment frame whose count wraps past 3, a good frame with a paced word inside it, and a good frame released by the wait after a cycle without a word
      - smtbmc
      - reached at 28, 15 and 12 cycles
+   * - expiry_reach
+     - covers: a resume timeout in open and the end of discarding, each in a cycle with a line error
+     - smtbmc
+     - reached at 8 and 8 cycles
 
 Every job leaves the word strobe free, so every rate is included.
 

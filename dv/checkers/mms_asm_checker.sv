@@ -165,6 +165,7 @@ module mms_asm_frame_checker (
     input logic [ 1:0] crc_verdict_s3,
     input logic        crc_err_s3,
     input logic [63:0] exp_ts_s3,
+    input logic [ 1:0] asm_state_s4,
     input logic        asm_obuf_valid,
     input logic [31:0] asm_obuf_data,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -183,6 +184,11 @@ module mms_asm_frame_checker (
   localparam int DRAIN_CYCLES = 4;
   localparam int EXPIRY_MARGIN = 16;
   localparam int FRAME_BYTES = 1 << MAX_LEN_W;
+
+  // State encoding of mms_asm
+  localparam logic [1:0] ASM_IDLE = 2'd0;
+  localparam logic [1:0] ASM_OPEN = 2'd1;
+  localparam logic [1:0] ASM_DISCARD = 2'd3;
 
   typedef enum logic [1:0] {
     T_NONE,
@@ -238,6 +244,36 @@ module mms_asm_frame_checker (
   wire [WAIT_W-1:0] wait_bound = (confirm_wait_l < resume_timeout_l) ? confirm_wait_l :
       resume_timeout_l;
   wire release_window = (confirm_wait_l >= resume_timeout_l) && (wait_count >= resume_timeout_l);
+
+  // Words since the count reached the latched resume timeout. The register can
+  // change in mid-traffic here, and a value latched below the count is taken as
+  // reached at the latch, because mms_asm can act on it only after that header.
+  logic [4:0] resume_late;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) resume_late <= '0;
+    else if (rxin_step) begin
+      if (non_express_end || (wait_count < resume_timeout_l)) resume_late <= '0;
+      else if (!busy && (resume_late != '1)) resume_late <= resume_late + 1'b1;
+    end
+  end
+
+  // The same, a cycle later where mms_asm acts on it
+  logic [4:0] resume_late_s4;
+  logic busy_s4;
+  logic line_err_s4;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resume_late_s4 <= '0;
+      busy_s4 <= 1'b0;
+      line_err_s4 <= 1'b0;
+    end else begin
+      resume_late_s4 <= resume_late;
+      busy_s4 <= busy;
+      line_err_s4 <= ev_line;
+    end
+  end
+
+  wire resume_state = (asm_state_s4 == ASM_OPEN) || (asm_state_s4 == ASM_DISCARD);
 
   // Followed frame
   track_state_t t_state;
@@ -443,6 +479,20 @@ module mms_asm_frame_checker (
       t_busy && (t_state == T_PENDING) && (t_bytes != '0) && !t_unsure && !busy &&
       ({1'b0, wait_count} >= {1'b0, wait_bound} + (WAIT_W + 1)'(EXPIRY_MARGIN)) |-> o_closed);
 
+  // Open and discarding end within the resume timeout
+  a_frame_expiry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resume_state && !busy_s4 |-> resume_late_s4 < 5'(EXPIRY_MARGIN));
+
+  // A resume timeout or the end of discarding in a cycle with a line error
+  c_frame_expiry_line_open :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (asm_state_s4 == ASM_OPEN) && line_err_s4 && pre_en_q ##1 asm_state_s4 == ASM_IDLE);
+
+  c_frame_expiry_line_discard :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (asm_state_s4 == ASM_DISCARD) && line_err_s4 && pre_en_q ##1 asm_state_s4 == ASM_IDLE);
+
   // A good frame of six fragments, so its frag count has wrapped past 3
   c_frame_wrap :
   cover property (@(posedge clk) disable iff (!rst_n) out_good_last && (t_fragments >= 3'd6));
@@ -473,6 +523,7 @@ bind mms_asm mms_asm_frame_checker u_asm_frame_checker (
     .crc_verdict_s3     (crc_verdict_s3),
     .crc_err_s3         (crc_err_s3),
     .exp_ts_s3          (exp_ts_s3),
+    .asm_state_s4       (asm_state_s4),
     .asm_obuf_valid     (asm_obuf_valid),
     .asm_obuf_data      (asm_obuf_data),
     .asm_obuf_keep      (asm_obuf_keep),

@@ -6,8 +6,11 @@ once induction
 good induction
 drain induction
 pending induction
+expiry induction
 wrap reach
+expiry_reach reach
 pending_bmc bmc
+expiry_bmc bmc
 
 [options]
 pdr: mode prove
@@ -32,8 +35,11 @@ once: read_slang -I. -DLEMMAS -DCHECK_ONCE mms_asm_pack.v mms_asm.v mms_asm_form
 good: read_slang -I. -DLEMMAS -DCHECK_GOOD mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
 drain: read_slang -I. -DLEMMAS -DCHECK_DRAIN mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
 pending: read_slang -I. -DLEMMAS -DCHECK_PENDING mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
+expiry: read_slang -I. -DLEMMAS -DCHECK_EXPIRY mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
 wrap: read_slang -I. -DCOVER_WRAP mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
+expiry_reach: read_slang -I. -DCOVER_EXPIRY mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
 pending_bmc: read_slang -I. -DCHECK_PENDING mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
+expiry_bmc: read_slang -I. -DCHECK_EXPIRY mms_asm_pack.v mms_asm.v mms_asm_formal.sv --top mms_asm_formal
 prep -top mms_asm_formal
 
 [files]

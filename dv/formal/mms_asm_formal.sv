@@ -46,6 +46,12 @@ module mms_asm_formal (
   localparam [1:0] T_PENDING = 2'd2;
   localparam [1:0] T_DONE = 2'd3;
 
+  // State encoding of mms_asm
+  localparam [1:0] ASM_IDLE = 2'd0;
+  localparam [1:0] ASM_OPEN = 2'd1;
+  localparam [1:0] ASM_PENDING = 2'd2;
+  localparam [1:0] ASM_DISCARD = 2'd3;
+
   // Reset in the first cycle only
   logic init_q = 1'b1;
   always_ff @(posedge clk) init_q <= 1'b0;
@@ -530,6 +536,17 @@ module mms_asm_formal (
   wire p_pending = !((t_state_q == T_PENDING) && (t_bytes_q != '0) && !t_unsure_q && !busy_q &&
                      ({1'b0, wait_q} >= {2'd0, wait_bound} + EXPIRY_MARGIN[6:0])) || o_tag_closed_q;
 
+  // Open and discarding end within the resume timeout. The state is mms_asm's
+  // own, because the model follows only the tagged frame and every open or
+  // discarding frame must expire.
+  wire resume_state = (dut.asm_state_s4 == ASM_OPEN) || (dut.asm_state_s4 == ASM_DISCARD);
+  wire p_expiry = !(resume_state && !busy_q &&
+                    ({1'b0, wait_q} >= {3'd0, resume_timeout_k} + EXPIRY_MARGIN[6:0]));
+
+  // A resume timeout or the end of discarding in a cycle with a line error
+  wire expiry_line_open = s4_line_err && dut.asm_timed_timeout_s4;
+  wire expiry_line_discard = s4_line_err && s4_pre_en && dut.asm_timed_idle_s4;
+
 `ifdef LEMMAS
   // ------------------------------------------------------------------
   // Strengthening invariants
@@ -538,11 +555,6 @@ module mms_asm_formal (
   // The lemmas below are facts about mms_asm and the model. Each proof job
   // asserts them next to its property, so that k-induction proves them
   // together and the property becomes inductive.
-
-  localparam [1:0] ASM_IDLE = 2'd0;
-  localparam [1:0] ASM_OPEN = 2'd1;
-  localparam [1:0] ASM_PENDING = 2'd2;
-  localparam [1:0] ASM_DISCARD = 2'd3;
 
   // Register latches of mms_asm have taken the constants
   logic latched_q;
@@ -808,6 +820,10 @@ module mms_asm_formal (
        (closed_cycles_q >= 3'd4) ||
        (wait_level <= {2'd0, wait_bound} + 7'd5 + {4'd0, closed_cycles_q}));
 
+  // The wait stays near the resume timeout while open or discarding
+  wire lemma_resume_wait = !(resume_state && !busy_q) ||
+      (wait_level <= {3'd0, resume_timeout_k} + 7'd1 + {4'd0, wait_gap_q});
+
   // Good and complete tagged last beats
   wire good_fields = !t_no_good_q && t_final_q && (t_bytes_q >= MIN_DATA_LEN[COUNT_W-1:0]) &&
       (good_len <= {2'd0, max_len_k}) &&
@@ -855,6 +871,13 @@ module mms_asm_formal (
 `ifdef CHECK_PENDING
       a_pending : assert property (p_pending);
 `endif
+`ifdef CHECK_EXPIRY
+      a_expiry : assert property (p_expiry);
+`endif
+`ifdef COVER_EXPIRY
+      c_expiry_line_open : cover (expiry_line_open);
+      c_expiry_line_discard : cover (expiry_line_discard);
+`endif
 `ifdef COVER_WRAP
       c_wrap : cover (tag_good_last && (t_fragments_q >= 3'd6));
       c_paced : cover (tag_good_last && t_paced_q && (t_fragments_q >= 3'd2));
@@ -894,6 +917,7 @@ module mms_asm_formal (
       a_lemma_released : assert (lemma_released);
       a_lemma_wait_gap : assert (lemma_wait_gap);
       a_lemma_pending_wait : assert (lemma_pending_wait);
+      a_lemma_resume_wait : assert (lemma_resume_wait);
       a_lemma_good : assert (lemma_good);
       a_lemma_once : assert (lemma_once);
       a_lemma_order : assert (lemma_order);

@@ -2,7 +2,7 @@
 
 # The job files name the scaled copies in this folder, so it can't be moved
 override FORMAL_BUILD := build/formal
-FORMAL_TASKS := hold close order once good drain pending wrap
+FORMAL_TASKS := hold close order once good drain pending expiry wrap expiry_reach
 FORMAL_TX_TASKS := merge_words txq_order merge_fragment merge_order merge_once merge_delay
 FORMAL_GCL_TASKS := gcl_events gcl_jump gcl_step gcl_reach gcl_jump_reach
 FORMAL_RCVY_TASKS := rcvy_timing rcvy_interlock rcvy_once_bmc
