@@ -13,9 +13,11 @@ SYN_AIM_mms_frer := 0.9
 
 # The transmit block, aimed at the full period, met the estimate but its
 # report landed anywhere from -120 to +118 ps as the design changed, because
-# gatesyn gives up all spare time beyond its own estimate for area. Aimed at
-# 96% it keeps a margin for that difference at about the same area.
-SYN_AIM_mms_tx := 0.96
+# gatesyn gives up all spare time beyond its own estimate for area. At 96% a
+# change in the gate list alone moved the report to -44.9 ps on an input port
+# path into the express buffer, with +142 ps estimated. Aimed at 94% it keeps a
+# margin for that difference at about the same area.
+SYN_AIM_mms_tx := 0.94
 
 # $(call syn_run,TOP,FILELIST,SDC,OUTDIR,RESET,LIBS): netlist and reports into OUTDIR, log on stdout
 syn_run = MMS_SYN_AIM=$(or $(SYN_AIM_$(1)),1) $(SYN) $(SYN_SCRIPT) $(1) $(2) $(3) $(4) $(SYN_THREADS) $(5) $(6)
