@@ -128,10 +128,11 @@ module mms_asm_pack (
       pack_ts_s4
   );
 
-  // Context after close and open
+  // Context after close and open. A close without an open never comes with an
+  // append or a fragment end, so the residue count follows the open alone. That
+  // keeps the close decode out of the realignment and the cuts.
   wire pack_context_tail_s4 = !pack_close_s4 && pack_tail_s4;
-  wire [OFFSET_W-1:0] pack_context_residue_count_s4 =
-      (pack_close_s4 || pack_open_s4) ? {OFFSET_W{1'b0}} : pack_residue_count_s4;
+  wire [OFFSET_W-1:0] pack_context_residue_count_s4 = pack_open_s4 ? {OFFSET_W{1'b0}} : pack_residue_count_s4;
   wire [RESIDUE_W-1:0] pack_context_residue_data_s4 = pack_residue_data_s4;
   wire [TS_W-1:0] pack_context_ts_s4 = pack_open_s4 ? pack_open_ts_s4 : pack_ts_s4;
   wire [LEFT_W-1:0] pack_context_left_s4 = pack_open_s4 ? pack_open_left_s4 : pack_left_s4;
@@ -189,6 +190,11 @@ module mms_asm_pack (
   wire [STATUS_W-1:0] pack_flush_status_s4 = pack_flush_cut_s4 ? STATUS_OVERSIZE :
       (pack_close_effective_s4 ? pack_end_status_s4 : {STATUS_W{1'b0}});
 
+  // Keep of the flush item. A plain close has emptied the residue, so the
+  // idle item after it carries the keep of an empty one.
+  wire [OFFSET_W-1:0] pack_flush_count_s4 = (pack_close_s4 && !pack_open_s4) ? {OFFSET_W{1'b0}} :
+      pack_remainder_count_s4;
+
   wire pack_word_last_s4 = pack_word_cut_s4 || (pack_close_effective_s4 && !pack_flush_beat_s4);
   wire [STATUS_W-1:0] pack_word_status_s4 = pack_word_cut_s4 ? STATUS_OVERSIZE :
       (pack_word_last_s4 ? pack_end_status_s4 : {STATUS_W{1'b0}});
@@ -209,7 +215,7 @@ module mms_asm_pack (
       pack_flush_held_s4,
       pack_flush_last_s4,
       keep_of(
-          {1'b0, pack_remainder_count_s4}
+          {1'b0, pack_flush_count_s4}
       ),
       pack_flush_status_s4,
       {

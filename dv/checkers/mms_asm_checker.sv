@@ -546,6 +546,8 @@ module mms_asm_pack_checker (
     input logic [ 13:0] pack_open_room_s4,
     input logic         pack_open_s4,
     input logic         pack_close_s4,
+    input logic         pack_append_s4,
+    input logic         pack_end_s4,
     input logic         pack_cut_s4,
     input logic [ 11:0] pack_left_s4,
     input logic [  1:0] pack_allow_s4,
@@ -605,6 +607,11 @@ module mms_asm_pack_checker (
       {2'b00, pack_left_s4, 2'b00} + pack_octets_s4 - 16'(pack_residue_count_s4) ==
       {2'b00, room_q[13:2], 2'b00});
 
+  // The packer takes the residue count behind a word from the open alone
+  a_close_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pack_close_s4 && !pack_open_s4 |-> !pack_append_s4 && !pack_end_s4);
+
   // A residue kept up to a close lies inside the room
   a_residue_in_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -624,6 +631,8 @@ bind mms_asm_pack mms_asm_pack_checker u_pack_checker (
     .pack_open_room_s4    (pack_open_room_s4),
     .pack_open_s4         (pack_open_s4),
     .pack_close_s4        (pack_close_s4),
+    .pack_append_s4       (pack_append_s4),
+    .pack_end_s4          (pack_end_s4),
     .pack_cut_s4          (pack_cut_s4),
     .pack_left_s4         (pack_left_s4),
     .pack_allow_s4        (pack_allow_s4),

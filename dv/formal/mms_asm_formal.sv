@@ -740,6 +740,8 @@ module mms_asm_formal (
   wire lemma_hold_tail = (pack_tail == newest_held) && (!pack_tail || hand_live) &&
       (!hold0[0] || !hold0[ITEM_HELD] || (hold0[ITEM_TS] == hand_tagged)) &&
       (!hold1[0] || !hold1[ITEM_HELD] || (hold1[ITEM_TS] == hand_tagged));
+  wire lemma_close_alone = !(dut.pack_close_s4 && !dut.pack_open_s4 &&
+                              (dut.pack_append_s4 || dut.pack_end_s4));
   wire lemma_residue = ((residue_count == 2'd0) || (asm_state == ASM_OPEN)) &&
       (!hand_live || (octets == 16'd0) || pack_tail || (residue_count != 2'd0)) &&
       (!hold1[0] || (residue_count == 2'd0) || !s4_word);
@@ -906,6 +908,7 @@ module mms_asm_formal (
       a_lemma_hits : assert (lemma_hits);
       a_lemma_hold_items : assert (lemma_hold_items);
       a_lemma_hold_tail : assert (lemma_hold_tail);
+      a_lemma_close_alone : assert (lemma_close_alone);
       a_lemma_residue : assert (lemma_residue);
       a_lemma_untagged : assert (lemma_untagged);
       a_lemma_live : assert (lemma_live);
