@@ -392,7 +392,7 @@ Formal proofs
 ``make formal`` runs ten SymbiYosys jobs on mms_asm, eleven on the transmit
 block and fifteen on the replication and elimination block, each property also written as a concurrent assertion in the bound
 checker. Every mms_asm property is proved without a bound. The k-induction jobs
-share 38 strengthening lemmas, which are proved with them, and the packer's
+share 39 strengthening lemmas, which are proved with them, and the packer's
 lemmas are also assertions of the packer's
 bound checker. The harness and its input assumptions are described beside it
 (``dv/formal/README.rst``).
