@@ -1647,7 +1647,8 @@ event time, and ``STATUS.ENTRY`` shows its index. Events very close together
 old list) all take effect, in time order. An event whose cycle t + 3 is already
 taken by an earlier event takes effect in the next cycle that is free. Events
 of the old list at or after the switch time never take effect. ``HOLD`` counts
-every rise of hold.
+every rise of hold. A switch whose entry 0 is Set-And-Hold-MAC while hold is
+high keeps it high, so ``HOLD`` does not count it.
 
 Time steps
 ----------
