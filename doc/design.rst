@@ -899,25 +899,21 @@ has about 2.2 ns. The slacks below are from one run of ``make synth`` with
 ``SYN_TOP=mms_tx`` before the last changes to mms_gcl and mms_merge. It met
 timing with a worst setup slack of 72.4 ps, and 19.0 ps in its estimate with
 wires, clock tree and port buffers. A path that is not among the 40 worst
-endpoints that the run lists had at least 157.3 ps. On the release RTL the
-synthesis step of ``make pnr SYN_TOP=mms_tx`` gives a worst slack of 118.5 ps,
-in the seconds difference of the start-time unit, and the routed design has
-+748.1 ps at the slow corner, so none of these paths limits the block after
-layout.
+endpoints that the run lists had at least 157.3 ps. On the current RTL the
+routed design of ``make pnr SYN_TOP=mms_tx`` has +829.1 ps at the slow corner,
+so none of these paths limits the block after layout.
 
 With the time jump logic, synthesis aimed at the full period met its own
 estimate in each of four runs on successive versions of the change, but the
 reported worst slack landed between -120.0 and +33.9 ps, on paths that moved
 from run to run (the input buffer's RAM write, ``link_up`` into the buffer
-head, the stage 1 time sums). Synthesis of this block therefore aims at 96% of
-the period. With the restart through the cycle start, the commit held behind
-it and the time compares taken modulo 2^32 seconds, ``make synth
-SYN_TOP=mms_tx`` gives +111.3 ps (145.0 ps in its estimate with wires, clock
-tree and port buffers), with 32,153 cells and 4,914.3 um2 (30,496 cells and
-4,729.9 um2 before the time jump change). The worst path is the remainder step
-of the start-time unit, whose logic this change did not touch. A run just
-before the modular compares gave +171.5 ps with 31,694 cells, its worst path
-being ``link_up`` into the preemptable buffer.
+head, the stage 1 time sums). Synthesis of this block therefore aims at 94% of
+the period. At 96% the report still swung with changes elsewhere in the block,
+to -44.9 ps on the length-error bit of the express buffer's write data with
++142.0 ps in the estimate. On the current RTL ``make synth SYN_TOP=mms_tx``
+gives +99.6 ps (194.0 ps in its estimate with wires, clock tree and port
+buffers), with 32,063 cells and 4,909.7 um2, and the worst path is ``link_up``
+into the preemptable buffer head.
 
 .. list-table::
    :header-rows: 1
@@ -1477,10 +1473,10 @@ Timing
 The clock is 3.2 ns at the ASAP7 slow corner, and the block's constraints
 give the neighbouring blocks 30% of the period on every port. On the current
 RTL ``make synth SYN_TOP=mms_frer`` meets timing with a worst setup slack of
-+267.7 ps and no negative endpoint, with 75,511 cells, 21,818 registers and
-17,501.0 um2 (7,409.0 um2 sequential), and +326 ps in its own estimate with
-wires. Its worst path runs from the recovery engine's decision port register
-to the read address of a receive buffer. The table below comes from an earlier run of the same target, made
++347.3 ps and no negative endpoint, with 75,715 cells, 21,818 registers and
+17,510.6 um2 (7,409.0 um2 sequential), and +339 ps in its own estimate with
+wires. Its worst path is the carry chain of a 32-bit ``GEN_SENT`` count in the
+register file. The table below comes from an earlier run of the same target, made
 before the latest changes to mms_frer_in, mms_frer_elim and mms_frer_rep, which
 met with +151.0 ps and 75,485 cells. The timing report's wire load is taken from the whole
 area, which is almost four times that of the transmit block, so high fan-out
@@ -1548,8 +1544,8 @@ commit. The path from ``s_gen_tvalid`` to the commit stage, with about 100
 loads on the pin, failed by 180 ps in the report before synthesis aimed at
 90% of the period, and it has met since without an RTL change.
 
-On the current RTL the worst path is in port B, from the close stage's length through the tag parse
-into the event register, on nets with a fan-out of 35 left on low-drive
-cells. The same logic in port A has +316.9 ps. If this path needs more room,
-the close stage's length compares can be computed a cycle earlier, or the
-event write split across the 32 slots.
+In an earlier run the worst path was in port B, from the close stage's length
+through the tag parse into the event register, on nets with a fan-out of 35
+left on low-drive cells. If this path needs more room, the close stage's length
+compares can be computed a cycle earlier, or the event write split across the
+32 slots.

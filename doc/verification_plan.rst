@@ -390,7 +390,7 @@ Formal proofs
 =============
 
 ``make formal`` runs ten SymbiYosys jobs on mms_asm, eleven on the transmit
-block and fifteen on the replication and elimination block, each property also written as a concurrent assertion in the bound
+block and seventeen on the replication and elimination block, each property also written as a concurrent assertion in the bound
 checker. Every mms_asm property is proved without a bound. The k-induction jobs
 share 39 strengthening lemmas, which are proved with them, and the packer's
 lemmas are also assertions of the packer's
@@ -551,10 +551,10 @@ testbenches and the two receivers of the loopback testbench.
      - 296 of 296 (100%)
    * - RTL branches
      - 90%
-     - 268 of 268 (100%)
+     - 266 of 266 (100%)
    * - cover-point bins
      - every reachable bin
-     - 256 of 256, with 6 bins ignored
+     - 258 of 258, with 6 bins ignored
 
 The two branches of mms_crc that saturate the length of an mPacket longer than
 65,535 data octets are reached only by ``test-top-long-mpackets``. It sends a

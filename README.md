@@ -150,7 +150,7 @@ review results `doc/design_review.rst` and the protocol models
 The receive and transmit blocks are synthesized and laid out whole, each from
 its own layout config (`syn/pnr/mms_rx.mk`, `syn/pnr/mms_tx.mk`, on the shared
 settings of `syn/pnr/common.mk`) and its own constraints (`syn/mms_rx.sdc`,
-`syn/mms_tx.sdc`). The replication and elimination block, at about 75,600
+`syn/mms_tx.sdc`). The replication and elimination block, at about 75,700
 cells past the 40,000 up to which a block is taken whole by default, is laid
 out whole too, from `syn/pnr/mms_frer.mk` and `syn/mms_frer.sdc`, with its twenty
 register files as black boxes timed by their Liberty view and placed in
@@ -167,19 +167,19 @@ Release 1.0 is mms_rx with all seven units, the interface specification's
 receive part, the register header `sw/include/mms_rx_regs.h`, its testbenches,
 proofs, mutation table and layout flow. Its ID register reads 0x4D4D5210
 (major 1, minor 0). It has every feature of the requirements and no known data
-corruption or hang. The figures below were measured on the release RTL.
+corruption or hang. The figures below were measured on the current RTL.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | express latency at 10, 5, 2.5, 1 Gb/s | 6, 10, 18, 42 cycles, no variation | 6, 10, 18, 42 (min equals max over 160 to 162 frames each, with preempted traffic and backpressure on the preemptable stream) | `make test` (`test-top-latency-*`) |
 | back-to-back minimum frames and fragments at minimum gap, tready high | every frame, one beat per word | 118 express and 140 preemptable frames at each rate, all good, no truncation or drop | `make test` (`test-top-throughput-*`) |
 | error campaign | every burst of 32 bits or less detected | 20,000 fragments, 2,050 of 2,050 frames damaged by bursts of 1 to 32 bits detected, 476 of 476 longer, no undetected pattern | `make test` (`test-top-campaign`) |
-| line and branch coverage of the RTL | 90% | 296 of 296 lines, 268 of 268 branches | `make coverage` |
-| test plan cover points | every reachable bin | 256 of 256, with 6 bins the specification rules out ignored, each with its reason | `make coverage` |
+| line and branch coverage of the RTL | 90% | 296 of 296 lines, 266 of 266 branches | `make coverage` |
+| test plan cover points | every reachable bin | 258 of 258, with 6 bins the specification rules out ignored, each with its reason | `make coverage` |
 | mutants | every row killed or proved equivalent, at most two waived | 35 of 37 killed, 2 waived with reasons, at least three rows per unit | `make mutants` |
-| formal proofs on mms_asm | all pass | 8 of 8 jobs: 7 properties proved without a bound and with words at any pacing (2 by abc pdr, 5 by k-induction at depth 3), and covers of a six-fragment frame whose count wraps, of a paced frame and of a paced release by the wait | `make formal` |
-| synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +62.9 ps, 29,445 cells, 4,769 um2 | `make synth` |
-| layout at the slow and fast corners | routed, no DRC, no negative setup or hold slack, equal to the RTL | 33,729 cells at 49% utilisation, all 34,467 nets routed, 0 DRC lines; setup +706.2 / +984.1 ps and hold +54.8 / +19.3 ps at the slow / fast corner; routed netlist proved equal to the RTL; gate-level smoke test from X passes with every control output known after reset | `make pnr` |
+| formal proofs on mms_asm | all pass | 10 of 10 jobs: 8 properties proved without a bound and with words at any pacing (2 by abc pdr, 6 by k-induction at depth 3), among them that open and discarding end within the resume timeout plus 16 words, line errors included, and covers of a six-fragment frame whose count wraps, of a paced frame, of a paced release by the wait, and of a resume timeout and an end of discarding in cycles with a line error | `make formal` |
+| synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +94.4 ps, 29,415 cells, 4,766 um2 | `make synth` |
+| layout at the slow and fast corners | routed, no DRC, no negative setup or hold slack, equal to the RTL | 33,725 cells at 49% utilisation, all 34,461 nets routed, 0 DRC lines; setup +670.0 / +965.9 ps and hold +56.0 / +17.9 ps at the slow / fast corner; routed netlist proved equal to the RTL; gate-level smoke test from X passes with every control output known after reset | `make pnr` |
 | fragment protocol model | no violation | 3 runs hold, up to 4,005,194 states | `make model` |
 
 ## Release 1.1 of the transmit block
@@ -190,7 +190,7 @@ and the register file), the interface specification's transmit part, the
 register header `sw/include/mms_tx_regs.h`, its testbench with the loopback
 through two mms_rx, proofs, mutation table and layout flow. Its ID register
 reads 0x4D4D5411 (major 1, minor 1). It has every feature of its plan and no
-known data corruption or hang. The figures below were measured on the release
+known data corruption or hang. The figures below were measured on the current
 RTL.
 
 Changes from release 1.0:
@@ -227,8 +227,8 @@ Changes from release 1.0:
 | test plan cover points, sampled at the ports | every reachable bin | 134 of 134 (120 covergroup bins and 14 checker cover properties) | `make coverage` |
 | mutants | every row killed or proved equivalent, at most two waived | 30 of 30 killed (rows 10 and 27 left with their lines and rows 31 and 32 were drawn in their place) | `make mutants` |
 | formal proofs on mms_merge with its buffers and on mms_gcl | all pass | 11 of 11 jobs: merge word order and buffer order by abc pdr, fragment sizes, octet order and once, and express delay by k-induction at depth 3, all without a bound, on copies with the 60-octet figures scaled to 12; the jump detection without a bound; gate events (30 cycles) and a jump firing no passed event (22 cycles) as bounded checks; three covers reached | `make formal` |
-| synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +114.9 ps, 32,101 cells, 4,910 um2 | `make synth SYN_TOP=mms_tx` |
-| layout at the slow and fast corners | routed, no DRC, no negative setup or hold slack, equal to the RTL | 40,925 cells at 52% utilisation, all 41,755 nets routed, 0 DRC lines; setup +750.3 / +1,005.0 ps and hold +53.7 / +17.6 ps at the slow / fast corner; routed netlist proved equal to the RTL; gate-level smoke test from X passes with every control output known after reset | `make pnr SYN_TOP=mms_tx` |
+| synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +99.6 ps, 32,063 cells, 4,910 um2 | `make synth SYN_TOP=mms_tx` |
+| layout at the slow and fast corners | routed, no DRC, no negative setup or hold slack, equal to the RTL | 41,007 cells at 52% utilisation, all 41,845 nets routed, 0 DRC lines; setup +829.1 / +1,037.1 ps and hold +51.5 / +16.0 ps at the slow / fast corner; routed netlist proved equal to the RTL; gate-level smoke test from X passes with every control output known after reset | `make pnr SYN_TOP=mms_tx` |
 | protocol models of the merge and of verify and respond | no violation | 5 runs hold, up to 2,717,132 states | `make model` |
 
 ## Release 1.0 of the frame replication and elimination block
@@ -239,7 +239,7 @@ register file), the interface specification's third part, the register header
 `sw/include/mms_frer_regs.h`, its bound checkers, protocol models, testbenches,
 proofs, mutation table and layout flow. Its ID register reads 0x4D4D4610
 (major 1, minor 0). It has every feature of its plan and no known data
-corruption or hang. The figures below were measured on the release RTL.
+corruption or hang. The figures below were measured on the current RTL.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -255,8 +255,8 @@ corruption or hang. The figures below were measured on the release RTL.
 | test plan cover points, sampled at the ports, by the model and the path models | every reachable bin | 203 of 203 reachable (166 covergroup bins and 37 checker cover properties), with 2 bins the specification rules out ignored and the full close-order queue left out, each with its reason | `make coverage` |
 | mutants | every row killed or proved equivalent, at most two waived | 30 of 30 killed, two of them by tests added for them, at least four rows per unit (row 14 left with its line and row 32 was drawn in its place) | `make mutants` |
 | formal proofs on mms_frer_rcvy and the buffers | all pass | 17 of 17 jobs: decision timing and the interlock (abc pdr), the 74-cycle access bound and the 69-cycle expiry bound (k-induction at depth 4), no sequence number passed twice by the shadow (k = 2) and by the engine as a bounded check of 16 cycles; on copies with 8-beat buffers and 4 descriptors, each receive buffer's ownership and order (both ports) the send buffer's ownership and per-egress order, and the frame order of an egress in discard mode, all without a bound (k = 3), what leaves m_a and m_b as a bounded check of 15 cycles, and three covers reached; the records against a shadow in issue order are proved without a bound (k = 5) outside CI, which together with the shadow's proof gives the engine's once property for all time | `make formal`, and `make formal FORMAL_RCVY_TASKS=rcvy_record` for the records |
-| synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +231.9 ps, 75,600 cells (21,818 registers), 17,505 um2, with the twenty register files as black boxes | `make synth SYN_TOP=mms_frer` |
-| layout at the slow and fast corners, whole, with the twenty register files | routed, no DRC, no negative setup or hold slack, equal to the RTL | 109,212 cells and 20 register files at 39% utilisation of the standard cells, all 112,726 nets routed, 0 DRC lines; setup +486.8 / +915.8 ps and hold +47.6 / +14.4 ps at the slow / fast corner; routed netlist proved equal to the RTL with the register files compared at their pins; gate-level smoke test from X with the register files' simulation model passes with every control output known after reset | `make pnr SYN_TOP=mms_frer` |
+| synthesis, ASAP7 slow corner, 3.2 ns | no negative slack | +347.3 ps, 75,715 cells (21,818 registers), 17,511 um2, with the twenty register files as black boxes | `make synth SYN_TOP=mms_frer` |
+| layout at the slow and fast corners, whole, with the twenty register files | routed, no DRC, no negative setup or hold slack, equal to the RTL | 103,794 cells and 20 register files at 38% utilisation of the standard cells, all 107,273 nets routed, 0 DRC lines; setup +508.7 / +914.4 ps and hold +52.4 / +18.7 ps at the slow / fast corner; routed netlist proved equal to the RTL with the register files compared at their pins; gate-level smoke test from X with the register files' simulation model passes with every control output known after reset | `make pnr SYN_TOP=mms_frer` |
 | protocol models | no violation, each design rule shown necessary | 11 runs hold (the largest 6,675,742 states), 14 counterexamples reproduced with a rule removed | `make model`, `make model-cex` |
 
 ## Known issues
@@ -273,8 +273,8 @@ All blocks:
   synchronizer. Glitches on those nets are not looked for.
 - `make pnr` has no sign-off DRC or LVS deck for ASAP7 beyond the flow's own
   router check, and the gate-level tests run without SDF delays. Hold slack at
-  the fast corner is met with little margin (+19.3 ps receive, +17.6 ps
-  transmit, +14.4 ps replication).
+  the fast corner is met with little margin (+17.9 ps receive, +16.0 ps
+  transmit, +18.7 ps replication).
 
 Receive block:
 
@@ -288,6 +288,15 @@ Receive block:
   with the fragments received. No receiver can tell it from a real frame. A
   lost mPacket on XGMII leaves line errors, which the design does act on.
 - Two mutation rows are waived, the most the project allows.
+- The packer takes the residue count behind a word from the open alone. This
+  is right only because mms_asm never sends a close without an open together
+  with an append or a fragment end, which is a bound assertion and a proved
+  lemma of the reassembly proofs. A sequential equivalence check of that
+  change against the unit before it, by register names, failed 6 of 168
+  partitions on states that break this fact, and a miter proof from reset
+  took the fact as an assumption.
+- Random traffic never reached an oversize cut by the partial beat at the end
+  of a non-final fragment. Only the directed fragment-end tests do.
 
 Transmit block:
 
@@ -305,6 +314,9 @@ Transmit block:
   fall due faster than that (entries near the 64 ns minimum) never catches up,
   and if `ptp_time` advances by more than about 9 ns per cycle, events at the
   minimum interval come late, still in order.
+- Hold at a switch or restart (low, unless entry 0 is Set-And-Hold-MAC) is
+  checked in simulation only, by the bound checker and the gate model. No
+  gate proof states it.
 - The time jump proof is a bounded check of 22 cycles, shorter than a restart.
   Restart and switch times after a jump are checked in simulation only.
   gcl_events and gcl_reach took 144 s and 259 s of the formal job limit of
@@ -353,8 +365,11 @@ Frame replication and elimination block:
 - The register files have one Liberty view, which times them at both corners,
   and the layout places them in columns with metal-5 strips over their pin
   edges, because a third of their metal-4 pins lie 0.024 um from their own
-  power straps. The clock tree has about 280 ps of skew, so hold repair adds
-  about 7,100 buffers.
+  power straps. The clock tree has about 270 ps of skew, so hold repair adds
+  about 5,700 buffers.
+- After discard mode ends, the skip of the frames committed up to then is
+  bounded at 33 cycles by reasoning and by the bound checker in the runs made.
+  No test queues all 32 descriptors behind a short discard mode.
 - A send egress sends one beat per cycle with no idle cycle between frames
   only while the frames it reaches all go to the same ports. With A-only and
   B-only frames interleaved it can idle, because it reads rows that hold only
