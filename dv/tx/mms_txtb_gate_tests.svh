@@ -127,7 +127,7 @@ always @(negedge clk) begin
     gate_history[n] = gate_pack();
     if (model != null && gate_model.applied.size() > 0 && gate_model.applied[$].apply_cycle == n
         && (gate_model.applied[$].is_switch || gate_model.applied[$].is_restart))
-      model.list_start(gate_model.applied[$].op);
+      model.list_start(gate_model.applied[$].hold);
     if (gate_pin_changes.size() == 0 || gate_pin_changes[$].value !== gate_states) begin
       gate_pin_change_t change;
       change.cycle = n;

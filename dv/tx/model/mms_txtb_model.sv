@@ -202,11 +202,11 @@ package mms_txtb_model_pkg;
 
     // A switch or restart of the gate list shows on the next sample
     bit list_start_seen;
-    int list_start_op;
+    bit list_start_hold;
 
-    function void list_start(int op);
+    function void list_start(bit hold);
       list_start_seen = 1;
-      list_start_op   = op;
+      list_start_hold = hold;
     endfunction
 
     function void commit_refused(longint cycle);
@@ -272,7 +272,7 @@ package mms_txtb_model_pkg;
         regs_now = reset_regs();
         hold_now = 0;
       end else if (list_start_seen) begin
-        hold_now = regs_now.gate_en && list_start_op == 1;
+        hold_now = list_start_hold;
       end else if (gates != gates_prev) begin
         if (regs_now.gate_en && state_op[gates] == 1) hold_now = 1;
         if (state_op[gates] == 2) hold_now = 0;
