@@ -314,22 +314,9 @@ endtask
 // raised first. After a duplicate (or a CLEAR) under the low length, the
 // number nine behind RecovSeqNum passes once more, and its second copy and a
 // number still inside the short window are discarded.
-function automatic frtb_frame edges_tagged(int s, bit [15:0] seq);
-  frtb_frame f = new_frame(rcv_da[s], rcv_vlan[s], rcv_vid[s], 1, seq, 64);
-  f.stream = s;
-  return f;
-endfunction
-
-task automatic edges_rcvy_expect(int s, int index, bit [31:0] want, string what);
-  bit [31:0] value;
-  read_rcvy(s, index, value);
-  check(value === want, $sformatf(
-        "%s: stream %0d recovery word %0d reads 0x%08x, expected 0x%08x", what, s, index, value, want
-        ));
-endtask
 
 task automatic edges_one_frame(int s, bit [15:0] seq);
-  send_a(edges_tagged(s, seq));
+  send_a(dir_tagged(s, seq, 64));
   wait_idle();
 endtask
 
@@ -348,18 +335,18 @@ task automatic edges_hist_lowered(bit clear);
   frames_before = rcv_frames_seen;
 
   // q to q + 19 in order
-  for (int i = 0; i < 20; i++) send_a(edges_tagged(s, q + 16'(i)));
+  for (int i = 0; i < 20; i++) send_a(dir_tagged(s, q + 16'(i), 64));
   wait_idle();
   passed_frames = 20;
-  edges_rcvy_expect(s, FR_RC_PASSED, 20, "20 frames in order");
-  edges_rcvy_expect(s, FR_RC_STATE, 32'(q + 16'd19), "20 frames in order");
+  dir_expect_rcvy(s, FR_RC_PASSED, 20, "20 frames in order");
+  dir_expect_rcvy(s, FR_RC_STATE, 32'(q + 16'd19), "20 frames in order");
 
   // Lowered and raised with no write between: bit 10 is consulted again
   reg_write(hist_addr, 4);
   reg_write(hist_addr, 32);
   edges_one_frame(s, q + 16'd9);
   discarded = 1;
-  edges_rcvy_expect(s, FR_RC_DISCARDED, discarded, "q + 9 after HIST_LEN 4 and 32 with no write");
+  dir_expect_rcvy(s, FR_RC_DISCARDED, discarded, "q + 9 after HIST_LEN 4 and 32 with no write");
 
   // A record write under HIST_LEN 4 clears bits 4 to 31
   reg_write(hist_addr, 4);
@@ -371,19 +358,19 @@ task automatic edges_hist_lowered(bit clear);
     edges_one_frame(s, q + 16'd19);
     discarded++;
   end
-  edges_rcvy_expect(s, FR_RC_DISCARDED, discarded, clear ? "after the CLEAR" : "duplicate of q + 19");
+  dir_expect_rcvy(s, FR_RC_DISCARDED, discarded, clear ? "after the CLEAR" : "duplicate of q + 19");
   reg_write(hist_addr, 32);
 
   // q + 9 passes once, q + 17 kept its bit
   edges_one_frame(s, q + 16'd9);
   passed_frames++;
-  edges_rcvy_expect(s, FR_RC_PASSED, passed_frames, "q + 9 after the write under HIST_LEN 4");
+  dir_expect_rcvy(s, FR_RC_PASSED, passed_frames, "q + 9 after the write under HIST_LEN 4");
   edges_one_frame(s, q + 16'd9);
   edges_one_frame(s, q + 16'd17);
   discarded += 2;
-  edges_rcvy_expect(s, FR_RC_PASSED, passed_frames, "second q + 9 and q + 17");
-  edges_rcvy_expect(s, FR_RC_DISCARDED, discarded, "second q + 9 and q + 17");
-  edges_rcvy_expect(s, FR_RC_STATE, 32'(q + 16'd19), "RecovSeqNum at the end");
+  dir_expect_rcvy(s, FR_RC_PASSED, passed_frames, "second q + 9 and q + 17");
+  dir_expect_rcvy(s, FR_RC_DISCARDED, discarded, "second q + 9 and q + 17");
+  dir_expect_rcvy(s, FR_RC_STATE, 32'(q + 16'd19), "RecovSeqNum at the end");
   check(rcv_frames_seen - frames_before == 21, $sformatf(
         "m_rcv carried %0d frames of stream %0d, expected 21", rcv_frames_seen - frames_before, s));
 endtask
