@@ -458,9 +458,7 @@
     repeat (8) @(posedge clk);
 
     // oversize with MAX_LEN 100: equal, one over, far over with a bad FCS
-    wait_line_empty();
-    reg_write(A_MAX_LEN, 100);
-    repeat (8) @(posedge clk);
+    set_max_len(100);
     send_express(96, 2);
     p = express(random_octets(97));
     send(p, 2);
@@ -485,9 +483,7 @@
 
     // cut points around maximums that are not a multiple of four, on both classes
     for (int max_len = 100; max_len <= 103; max_len++) begin
-      wait_line_empty();
-      reg_write(A_MAX_LEN, max_len);
-      repeat (8) @(posedge clk);
+      set_max_len(max_len);
       for (int len = max_len - 7; len <= max_len + 5; len += 3) begin
         int cut = cut_length(len, max_len);
         mms_mpacket frags[$];
@@ -508,9 +504,7 @@
     // maximums below one beat: both classes are cut at their first beat
     foreach (tiny_max[m]) begin
       mms_mpacket frags[$];
-      wait_line_empty();
-      reg_write(A_MAX_LEN, tiny_max[m]);
-      repeat (8) @(posedge clk);
+      set_max_len(tiny_max[m]);
       data = random_octets(100);
       send(express(data), 2);
       expect_frame(0, head(data, 4), ST_OVERSIZE);
@@ -525,17 +519,13 @@
     idle_words(release_words());
 
     // maximum raised between fragments: the frame keeps 200
-    wait_line_empty();
-    reg_write(A_MAX_LEN, 200);
-    repeat (8) @(posedge clk);
+    set_max_len(200);
     begin
       mms_mpacket frags[$];
       data = random_octets(300);
       fragment(data, 2, '{150, 150}, frags);
       send(frags[0], 4);
-      wait_line_empty();
-      reg_write(A_MAX_LEN, 1522);
-      repeat (8) @(posedge clk);
+      set_max_len(1522);
       send(frags[1], release_words());
       expect_frame(1, head(data, 200), ST_OVERSIZE);
       bump(PRE_OVERSIZE);
@@ -549,9 +539,7 @@
       data = random_octets(300);
       fragment(data, 3, '{150, 150}, frags);
       send(frags[0], 4);
-      wait_line_empty();
-      reg_write(A_MAX_LEN, 100);
-      repeat (8) @(posedge clk);
+      set_max_len(100);
       send(frags[1], release_words());
       expect_frame(1, data, ST_GOOD);
       bump(PRE_GOOD);
@@ -969,9 +957,7 @@
     bump(PRE_OVERSIZE);
     bump(SMD_ERR);
     bump(FRAG_RX, 2);
-    wait_line_empty();
-    reg_write(A_MAX_LEN, 1522);
-    repeat (8) @(posedge clk);
+    set_max_len(1522);
     send_preempted('{100}, 2, 3);
 
     epilogue(release_words());
