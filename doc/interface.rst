@@ -1645,10 +1645,12 @@ where t is the first cycle in which the sampled ``ptp_time`` is at or past the
 event time, and ``STATUS.ENTRY`` shows its index. Events very close together
 (an entry cut short by the list cycle end, or a switch just after an event of the
 old list) all take effect, in time order. An event whose cycle t + 3 is already
-taken by an earlier event takes effect in the next cycle that is free. Events
-of the old list at or after the switch time never take effect. ``HOLD`` counts
-every rise of hold. A switch whose entry 0 is Set-And-Hold-MAC while hold is
-high keeps it high, so ``HOLD`` does not count it.
+taken by an earlier event takes effect in the next cycle that is free. A switch
+that earlier events push from cycle t + 3 to t + 3 + n takes place in cycle
+t + n, so a ``GATE_EN`` clear that completes at edge t + n still drops its
+commit. Events of the old list at or after the switch time never take effect.
+``HOLD`` counts every rise of hold. A switch whose entry 0 is Set-And-Hold-MAC
+while hold is high keeps it high, so ``HOLD`` does not count it.
 
 Time steps
 ----------

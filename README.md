@@ -332,6 +332,11 @@ Transmit block:
   steps.
 - A gate disable in the same cycle as a switch installs the pending list, and
   its copy-back runs, before the list stops.
+- The testbench's gate model takes a switch in its cycle t even when earlier
+  events of the old list push it n cycles later. After a `GATE_EN` clear that
+  completes at edge t + 1 to t + n it expects the new list in `STATUS` and the
+  `OPER_*` registers, where the block drops the commit as the specification
+  says. No test is aimed at that window.
 - The loopback matches frames by content, so identical short padded frames
   are interchangeable, and its hold check cannot see preemptable frames sent
   as SMD-E, which the specification exempts. With link losses on both ports, a
