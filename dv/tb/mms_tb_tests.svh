@@ -545,10 +545,8 @@
       bump(PRE_GOOD);
       bump(ASM_OK);
       bump(FRAG_RX);
-      wait_line_empty();
     end
-    reg_write(A_MAX_LEN, 1522);
-    repeat (8) @(posedge clk);
+    set_max_len(1522);
     p = express(random_octets(300));
     send(p, 2);
     wait_words(30);
